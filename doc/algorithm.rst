@@ -1,0 +1,318 @@
+Decoding algorithm
+==================
+
+This document defines the code, the encoder and the decoder of roller-sccc to the bit. The reference model and the RTL are
+both written from it, and a test compares them value by value, so every rounding, saturation and tie is stated here.
+Names in ``monospace`` are register fields or signals described in the Interface specification.
+
+Conventions
+-----------
+
+An LLR is a two's complement integer. A positive value favours bit 0, a negative value favours bit 1, and zero carries no
+information (an erasure). The hard decision of an LLR ``L`` is 1 when ``L < 0`` and 0 otherwise. Modulation maps bit 0 to
++1 and bit 1 to -1.
+
+Channel LLRs and extrinsic values are 6 bits wide and always clipped to the range -31 to +31, so -32 never appears
+inside the decoder. Reliabilities are 6-bit unsigned values that saturate at 63. Path metrics are 8-bit unsigned values.
+
+In the formulas, ``clip(x, a, b)`` limits ``x`` to ``[a, b]``, ``>>>`` is an arithmetic (flooring) right shift, and
+``sat63(x)`` is ``min(x, 63)``.
+
+===================  ======  =======================================================
+Quantity             Width   Range
+===================  ======  =======================================================
+channel LLR, prior   6       -31 to +31
+extrinsic            6       -31 to +31
+reliability R        6       0 to 63
+path metric (B)      8       0 to 255
+branch cost          6       0 to 62
+exchange depth T     --      32 steps
+===================  ======  =======================================================
+
+Trellis definition
+------------------
+
+Firmware loads each code as an edge table with ``2M`` rows, where ``M = 2^nu`` is the number of states and ``nu`` is 1
+to 4. Row ``e`` holds the start state ``qS``, the end state ``qE``, the input bit ``m`` and the code bits ``c``. For the
+outer code ``c[1]`` is the first code bit ``y0`` and ``c[0]`` the second code bit ``y1``. The inner code has one output
+bit, held in ``c[0]``, and ``c[1]`` must be 0. State 0 is the start state of both codes.
+
+Renumbering
+~~~~~~~~~~~
+
+The decoder is wired for the shift-register numbering, in which an edge from ``p`` into ``q`` always satisfies
+``q = ((p << 1) | s) mod M`` and ``s = q & 1`` is the shifted-in bit. The table commit converts any table whose state graph
+has this shape into that numbering, so tables exported with the newest bit at the MSB, and transposed realisations, are
+accepted. The commit proceeds as follows.
+
+1. The table is valid only if every state index is below ``M``, every state has exactly two outgoing and two incoming
+   edges, the two edges leaving a state carry different ``m``, and an edge leads from state 0 to state 0.
+2. ``dist(q)`` is the length of the shortest path from ``q`` to state 0. A state that cannot reach state 0 in ``nu``
+   steps makes the table invalid. The class of a state is ``cls(q) = 1`` when ``dist(q) = nu`` and 0 otherwise.
+3. New numbers are assigned from state 0 outwards: ``new(0) = 0``, and for an edge ``a -> b`` whose start already has a
+   number, ``new(b) = ((new(a) << 1) | cls(b)) mod M``.
+4. The table is valid only if every state received a number, the numbers are a permutation of ``0 .. M-1``, and every edge
+   satisfies ``new(qE) = ((new(qS) << 1) | cls(qE)) mod M``.
+
+In the new numbering, state ``q`` has the two predecessors ``p_j = (q >> 1) | (j << (nu - 1))`` for ``j = 0, 1``. The
+commit stores, for each ``q`` and ``j``, the input bit ``lab_m[q][j]`` and code bits ``lab_c[q][j]`` of the edge
+``p_j -> q``, and ``tie_pred1[q]``, which is 1 when the edge from ``p_1`` has the lower row index in the original table.
+A code with fewer states than another of the same job keeps its own ``nu``; nothing is padded.
+
+The graph of every binary convolutional code in minimal form, feedforward or recursive, has this shape, so every code of
+the family is accepted. A table that fails a check is marked invalid, and a job that needs it completes with DESC_ERR.
+
+Encoder
+-------
+
+Information block
+~~~~~~~~~~~~~~~~~
+
+A block holds ``K`` information bits ``u[0] .. u[K-1]``. The first ``K - L`` are data bits read from memory (bit ``i`` is
+bit ``i mod 64`` of 64-bit word ``i div 64``). The last ``L`` are the CRC, where ``L`` is 16, 24 or 32, or 0 for a slot
+without CRC.
+
+CRC
+~~~
+
+The CRC register ``r`` has ``L`` bits and starts at all ones. The polynomial ``g`` is given without its ``x^L`` term. For
+each data bit ``b``, in order from ``u[0]``::
+
+    fb = b ^ r[L-1]
+    r  = ((r << 1) & (2^L - 1)) ^ (fb ? g : 0)
+
+There is no final inversion. The CRC bits follow the data most significant bit first: ``u[K-L+i] = r[L-1-i]``. A block
+passes the check when running the same register over all ``K`` bits, CRC included, ends at zero. The non-zero start value
+makes a block of all-zero decisions fail, so a frame of erasures can never pass.
+
+Outer code and tail
+~~~~~~~~~~~~~~~~~~~
+
+The outer encoder starts in state 0 and takes ``K + 4`` steps. For step ``s < K`` it follows the edge leaving the current
+state whose input bit equals ``u[s]`` and emits that edge's ``y0 = c[1]`` and ``y1 = c[0]``. The last four steps are the
+tail: in the shift-register numbering each of them takes the edge with ``s = 0`` (the end state ``(q << 1) mod M``), so a
+code with ``nu`` memory cells is in state 0 after ``nu`` tail steps and stays there. The tail is always four steps,
+whatever ``nu``.
+
+Puncturing
+~~~~~~~~~~
+
+The slot's puncture pattern has period ``P`` (1 to 8 steps) and a keep mask of ``2P`` bits. Step ``s`` keeps ``y0`` when
+mask bit ``2 (s mod P)`` is set and keeps ``y1`` when mask bit ``2 (s mod P) + 1`` is set. Every step keeps at least one
+bit. The kept bits of all ``K + 4`` steps, in step order and ``y0`` before ``y1``, form the punctured sequence
+``v[0] .. v[N-1]``. The mask position of a kept bit is called its phase, ``2 (s mod P) + b`` for bit ``yb`` of step ``s``.
+
+For a step ``s`` the first and last kept indices are written ``f(s)`` and ``l(s)``. They are equal when the step keeps one
+bit.
+
+Interleaver and inner code
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interleaver is ``pi(i) = (f1 i + f2 i^2) mod N``. The inner encoder starts in state 0 and takes ``N`` steps. Its input
+at step ``i`` is ``x[i] = v[pi(i)]``, and it emits the output bit ``z[i] = c[0]`` of the edge it follows. The inner code is
+left open at the end.
+
+Frame
+~~~~~
+
+A transmitted frame is the 64-bit marker, bit 63 first, followed by ``z[0] .. z[N-1]``. The encoder streams one bit per
+beat and marks ``z[N-1]`` with ``tlast``.
+
+SISO engine
+-----------
+
+An engine processes one trellis step per clock for either code. Its inputs per step are two LLRs, ``a`` and ``b``:
+
+=====  ==============================  ==============================
+Code   ``a``                           ``b``
+=====  ==============================  ==============================
+inner  prior of the input bit ``m``    channel LLR of the output ``c[0]``
+outer  prior of ``y0`` (``c[1]``)      prior of ``y1`` (``c[0]``)
+=====  ==============================  ==============================
+
+Branch cost
+~~~~~~~~~~~
+
+The cost of a label bit ``x`` against an LLR ``L`` is ``|L|`` when the bit disagrees with the sign of ``L`` and 0
+otherwise::
+
+    cost(x, L) = (x == 0) ? max(-L, 0) : max(L, 0)
+
+The branch cost of the edge ``p_j -> q`` is::
+
+    inner:  g_j(q) = cost(lab_m[q][j], a) + cost(lab_c[q][j][0], b)
+    outer:  g_j(q) = cost(lab_c[q][j][1], a) + cost(lab_c[q][j][0], b)
+
+A branch cost is at most 62.
+
+Add, compare, select
+~~~~~~~~~~~~~~~~~~~~
+
+Let ``pm[q]`` be the stored metrics before the step and ``mu = min over q < M of pm[q]``. States at and above ``M`` take no part in any step. For every state ``q``::
+
+    cand_j = min(pm[p_j] + g_j(q), 255)              for j = 0, 1
+    win    = (cand_1 < cand_0) ? 1 : (cand_0 < cand_1) ? 0 : tie_pred1[q]
+    delta  = |cand_0 - cand_1|
+    pm'[q] = cand_win - mu
+
+On equal candidates the edge with the lower row index in the firmware's table wins. Because ``mu`` is the minimum of the
+metrics the step reads, it is computed beside the add and compare. After the first ``max(nu, 2)`` steps every stored
+metric lies in ``[0, 62 max(nu, 2)]``, which is at most 248, so the saturation at 255 no longer acts and the subtraction
+never changes a difference between two metrics.
+
+At the first step of a window the metrics are initialised before the step is applied. A window with a known start state
+uses ``pm[0] = 0`` and ``pm[q] = 255`` for every other state. A window with an unknown start uses ``pm[q] = 0`` for all
+states.
+
+Register exchange
+~~~~~~~~~~~~~~~~~
+
+Every state ``q`` keeps ``T = 32`` stages of hard decisions for the input bit and both code bits (``hm``, ``hc1``,
+``hc0``) and ``T`` stages of reliabilities for up to two bits (``R1``, ``R0``). Stage 0 is the newest. The reliability
+bits are the input bit ``m`` for the inner code (held in ``R0``, ``R1`` unused) and ``y0``, ``y1`` for the outer code (in
+``R1`` and ``R0``). At the first step of a window every hard-decision stage is cleared to 0 and every reliability is set
+to 63 before the step is applied.
+
+The hard-decision bit that goes with a reliability bit is ``hm`` for the inner ``R0``, ``hc1`` for the outer ``R1`` and
+``hc0`` for the outer ``R0``.
+
+With ``sp = p_win`` the survivor predecessor and ``cp = p_(1-win)`` the competitor predecessor, a step updates every
+state at once from the contents before the step. For each hard-decision bit ``h``::
+
+    h'[q][0] = label bit of the edge p_win -> q
+    h'[q][k] = h[sp][k-1]                                   for k = 1 .. T-1
+
+For each reliability bit, with ``us`` and ``uc`` its survivor and competitor decisions and ``Rs`` and ``Rc`` their
+reliabilities::
+
+    stage 0:       us = label bit of edge p_win -> q,   uc = label bit of edge p_(1-win) -> q,   Rs = Rc = 63
+    stage k >= 1:  us = h[sp][k-1],  uc = h[cp][k-1],  Rs = R[sp][k-1],  Rc = R[cp][k-1]
+
+    d = sat63(delta)
+    us != uc :  R'[q][k] = min(Rs, d)                              both rules
+    us == uc :  R'[q][k] = Rs                                      Hagenauer
+                R'[q][k] = min(Rs, sat63(d + Rc))                  Battail
+
+Output calculator
+~~~~~~~~~~~~~~~~~
+
+After each step the engine reads stage ``T - 1`` of one state, which holds the decision for the step ``T - 1`` steps
+earlier. The state read is ``b``, the state with the smallest metric after the step, the lowest index winning among equal
+metrics. For each reliability bit, with ``u`` its hard decision, ``R`` its reliability and ``A`` the prior that the step
+had on that bit (``a`` or ``b`` above)::
+
+    soft = (u == 0) ? R : -R
+    ext  = clip(((soft - A) * scale + 8) >>> 4, -31, 31)
+
+``scale`` is the slot's scale in sixteenths, 0 to 16. The hard decisions delivered with a step are ``hm``, ``hc1`` and
+``hc0`` of the same stage.
+
+End of a trellis
+~~~~~~~~~~~~~~~~
+
+The last step of the trellis (the last outer step ``K + 3``, or the last inner position ``N - 1``) is flagged. At that
+step ``b`` is state 0 for the terminated outer code and the state with the smallest metric for the open inner code (the
+lowest index on a tie). The engine then delivers the remaining stages ``T - 2`` down to 0 of that same state, one per
+clock, over ``T - 1`` flush steps, so every step of the window is delivered. Stages that hold no step of the window (a
+window shorter than ``T``) are not delivered.
+
+A window that ends before the trellis end is not flushed. Its last ``T - 1`` steps are never delivered, and the schedule
+below places them outside the engine's own positions.
+
+Decode schedule
+---------------
+
+One iteration is an inner half followed by an outer half. Both halves use all ``S`` engines, and engine ``t`` owns
+segment ``t``. ``W = N / S``, and a job whose ``N`` is not a multiple of ``S`` is refused. Two extrinsic arrays keep the
+halves apart: the inner half reads ``E_o2i`` and writes ``E_i2o``, the outer half the reverse. Both are indexed by the
+punctured index ``n`` of ``v[n]``. In the first inner half of a job every prior is 0.
+
+Inner half
+~~~~~~~~~~
+
+Engine ``t`` owns positions ``tW .. tW + W - 1`` and runs the window of positions::
+
+    first = max(tW - 32, 0)
+    last  = min(tW + W + 31, N - 1)
+
+The window has a known start state when ``first = 0`` and is flushed with the best end state when ``last = N - 1``. At
+position ``i`` the engine takes ``a = E_o2i[pi(i)]`` and ``b`` the stored channel LLR of symbol ``i``. For every owned
+position it writes ``E_i2o[pi(i)]`` with the extrinsic of the input bit, and it reports the hard decision of the output
+bit for the corrected-bits count.
+
+Outer half
+~~~~~~~~~~
+
+Engine ``t`` owns the punctured indices ``tW .. tW + W - 1``. Its window is the range of steps whose kept bits all lie in
+``[tW - 64, tW + W + 63]``, cut to the trellis::
+
+    s_first(t) = the first step s with f(s) >= tW - 64
+    s_last(t)  = the last step s with l(s) <= tW + W + 63
+
+The window has a known start state when ``s_first(t) = 0`` and is flushed to state 0 when ``s_last(t) = K + 3``. At
+step ``s`` the engine takes ``a = E_i2o[n]`` when ``y0`` is kept with index ``n``, and 0 when ``y0`` is punctured, and
+takes ``b`` in the same way for ``y1``. For every kept bit whose index it owns, it writes ``E_o2i[n]`` with that bit's
+extrinsic. A step whose two kept bits lie in two segments is run by both engines, and each writes only its own bit.
+Nothing is written for a punctured bit.
+
+The information bit of step ``s < K`` belongs to the engine that owns ``f(s)``, which delivers its hard decision ``hm``.
+The decisions of the four tail steps are dropped.
+
+Stopping
+~~~~~~~~
+
+After every outer half the ``K`` decisions of the iteration are complete. They are checked in this order:
+
+1. CRC. When the job's stop mask has CRC, the slot has a CRC and the decisions pass it, the job stops.
+2. Stability. When the mask has STABLE and this is iteration 2 or later and the decisions equal those of the previous
+   iteration bit for bit, the job stops. Iteration 1 always counts as changed.
+3. Limit. When the iteration is ``max_iter``, the job stops.
+
+An inner half that has started when the job stops is discarded. ``iters_used`` is the number of the last outer half. The
+status is CRC_FAIL when the slot has a CRC and the final decisions fail it, and OK otherwise. The data bits of the final
+decisions are written to memory.
+
+``corrected_bits`` counts the positions ``i`` of the last completed inner half whose hard output decision differs from the
+hard decision of the stored channel LLR of symbol ``i``.
+
+Slot derivations
+----------------
+
+The commit of a slot derives the values below once. The decoder never derives them per job.
+
+========================  ====================================================================================
+Value                     Definition
+========================  ====================================================================================
+``n``                     number of kept bits over ``K + 4`` steps
+``w``                     ``N / S`` (a shift, ``S`` is a power of two)
+``s_divides_n``           ``N mod S = 0``
+``valid``                 every legality rule of the Interface specification holds, apart from ``s_divides_n``
+``generation``            increments by one on every commit, modulo 256
+``enc_delta0``            ``(f1 + f2) mod N``, the first difference of ``pi`` at 0
+``enc_dd``                ``2 f2 mod N``, the constant second difference
+``qpp_*_pi``              ``pi(p_t)`` for ``p_t = (tW - 32) mod N``, as bank ``pi div W`` per lane and offset
+                          ``pi mod W`` (common to all lanes)
+``qpp_*_delta``           ``(f1 + f2 (2 p_t + 1)) mod N`` as bank per lane and common offset
+``qpp_*_dd``              ``2 f2 mod N`` as bank and offset
+``rd_step[t]``            the step containing kept bit ``max(tW - 64, 0)``
+``rd_phase[t]``           the phase of that kept bit
+``own_step[t]``           the first step ``s`` with ``f(s) >= tW``
+``crc_cols[k]``           for ``k = 0 .. 63``: ``crc_cols[63] = g``, ``crc_cols[k-1] = xtime(crc_cols[k])``
+========================  ====================================================================================
+
+The offsets of ``pi(tW + j)`` are equal for every lane because ``pi(tW + j)`` and ``pi(j)`` differ by a multiple of ``W``.
+The generator steps ``pi(p + 1) = pi(p) + delta(p)`` and ``delta(p + 1) = delta(p) + dd`` modulo ``N``, and in bank and
+offset form a sum is an offset addition with one compare against ``W`` whose carry goes into the bank, the bank wrapping
+modulo ``S``.
+
+``xtime(r) = ((r << 1) & (2^L - 1)) ^ (r[L-1] ? g : 0)``. The CRC of a 64-bit word ``d`` (bit 0 first) from register ``r``
+is the exclusive or of ``crc_cols[k]`` over every ``k`` with ``d'[k] = 1``, where ``d'[k] = d[k] ^ r[L-1-k]`` for
+``k < L`` and ``d'[k] = d[k]`` otherwise.
+
+Floating-point mode
+-------------------
+
+The reference model also runs in floating point for the loss figure. It keeps the schedule, the windows, the tie rule
+and the exchange rules above, and changes only the arithmetic: channel values are the received samples scaled by the
+same quantiser gain but neither rounded nor clipped, and metrics, reliabilities, soft outputs and extrinsics are real
+numbers without saturation, rounding or clipping. The scale is applied as a real factor.

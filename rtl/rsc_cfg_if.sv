@@ -1,0 +1,37 @@
+// Active configuration from the register file
+
+interface rsc_cfg_if
+  import rsc_pkg::*;
+();
+
+  logic enable;
+  logic [NUM_SLOTS-1:0] slot_committed;
+  slot_cfg_t [NUM_SLOTS-1:0] slot_cfg;
+  slot_derived_t [NUM_SLOTS-1:0] slot_der;
+  trellis_t trellis_outer;
+  trellis_t trellis_inner;
+
+  // Table commits wait while a job is in flight
+  logic job_active;
+
+  modport regfile(
+      output enable,
+      output slot_committed,
+      output slot_cfg,
+      output slot_der,
+      output trellis_outer,
+      output trellis_inner,
+      input job_active
+  );
+
+  modport user(
+      input enable,
+      input slot_committed,
+      input slot_cfg,
+      input slot_der,
+      input trellis_outer,
+      input trellis_inner,
+      output job_active
+  );
+
+endinterface
