@@ -11,7 +11,8 @@ interface rsc_cfg_if
   trellis_t trellis_outer;
   trellis_t trellis_inner;
 
-  // Table commits wait while a job is in flight
+  // High from a descriptor fetch until its completion is written, and low for at least one
+  // clock between jobs. The active edge tables change only in a clock where it is low.
   logic job_active;
 
   modport regfile(

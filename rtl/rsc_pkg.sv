@@ -59,7 +59,7 @@ package rsc_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   typedef enum logic [1:0] {
-    AXI_RESP_OKAY = 2'b00,
+    AXI_RESP_OKAY   = 2'b00,
     AXI_RESP_EXOKAY = 2'b01,
     AXI_RESP_SLVERR = 2'b10,
     AXI_RESP_DECERR = 2'b11
@@ -89,15 +89,15 @@ package rsc_pkg;
   // CRC length codes
   typedef enum logic [1:0] {
     CRC_NONE = 2'd0,
-    CRC_16 = 2'd1,
-    CRC_24 = 2'd2,
-    CRC_32 = 2'd3
+    CRC_16   = 2'd1,
+    CRC_24   = 2'd2,
+    CRC_32   = 2'd3
   } crc_len_e;
 
   // Register exchange update rule
   typedef enum logic {
     RULE_HAGENAUER = 1'b0,
-    RULE_BATTAIL = 1'b1
+    RULE_BATTAIL   = 1'b1
   } rel_rule_e;
 
   // Descriptor, 32 bytes in four little-endian 64-bit words
@@ -117,17 +117,17 @@ package rsc_pkg;
 
   // Completion, 16 bytes in two little-endian 64-bit words
   typedef struct packed {
-    logic [12:0] reserved1;
-    logic        flywheel;
-    logic        inverted;
-    logic        sync_valid;
+    logic [12:0]        reserved1;
+    logic               flywheel;
+    logic               inverted;
+    logic               sync_valid;
     logic signed [15:0] sync_offset;
-    logic [31:0] corrected_bits;
-    logic [15:0] sq_index;
-    logic [2:0]  reserved0;
-    logic [4:0]  iters_used;
-    logic [7:0]  status;
-    logic [31:0] tag;
+    logic [31:0]        corrected_bits;
+    logic [15:0]        sq_index;
+    logic [2:0]         reserved0;
+    logic [4:0]         iters_used;
+    logic [7:0]         status;
+    logic [31:0]        tag;
   } completion_t;
 
   // Edge table row as written by firmware
@@ -206,35 +206,278 @@ package rsc_pkg;
     logic [CRC_COLS-1:0][CRC_MAX_W-1:0] crc_cols;
   } slot_derived_t;
 
-  // ---- Job engine and error log (job engine section) ----
+  // Extrinsic banks hold two values per word
+  localparam int unsigned EXT_OFF_W = $clog2(N_MAX / S_SMALL);
+  localparam int unsigned EXT_PAIR_W = 2 * LLR_W;
+  localparam int unsigned DEC_WORD_W = 64;
+  localparam int unsigned HALF_ID_W = 2;
 
-  // Memories named in parity error reports
-  typedef enum logic [3:0] {
-    MEM_NONE = 4'd0,
-    MEM_FRAME = 4'd1,
-    MEM_EXT_O2I = 4'd2,
-    MEM_EXT_I2O = 4'd3,
-    MEM_DECISION = 4'd4,
-    MEM_ENC_ILV = 4'd5
-  } mem_id_e;
+  // Engine tag of an inner step, the half ID sits at the top of both tag forms
+  typedef struct packed {
+    logic [HALF_ID_W-1:0] half_id;
+    logic [SISO_TAG_W-HALF_ID_W-EXT_OFF_W-BANK_W-4:0] spare;
+    logic owned;
+    logic final_step;
+    logic chan_hard;
+    logic [BANK_W-1:0] bank;
+    logic [EXT_OFF_W-1:0] offset;
+  } inner_tag_t;
+
+  // Engine tag of an outer step
+  typedef struct packed {
+    logic [HALF_ID_W-1:0] half_id;
+    logic [SISO_TAG_W-HALF_ID_W-5:0] spare;
+    logic own_a;
+    logic own_b;
+    logic info;
+    logic final_step;
+  } outer_tag_t;
+
+  // ---- Job engine and error log (job engine section) ----
 
   // Error log sources
   typedef enum logic [3:0] {
     ERR_SRC_NONE = 4'd0,
     ERR_SRC_CPL_WRITE = 4'd1,
-    ERR_SRC_PARITY = 4'd2,
-    ERR_SRC_BUS = 4'd3
+    ERR_SRC_BUS = 4'd2,
+    ERR_SRC_PARITY = 4'd3,
+    ERR_SRC_DESC = 4'd4
   } err_source_e;
 
-  // Bus error transfer kinds, the error code of an ERR_SRC_BUS entry
+  // Memories in a PARITY entry code
+  typedef enum logic [3:0] {
+    MEM_FRAME = 4'd0,
+    MEM_EXT_O2I = 4'd1,
+    MEM_EXT_I2O = 4'd2,
+    MEM_DECISION = 4'd3,
+    MEM_ENC_ILV = 4'd4
+  } mem_id_e;
+
+  // Transfer kinds in a BUS entry code, bits [5:4]
+  typedef enum logic [1:0] {
+    XFER_DESC_READ  = 2'd0,
+    XFER_DATA_READ  = 2'd1,
+    XFER_DATA_WRITE = 2'd2
+  } xfer_kind_e;
+
+  // Failed checks in a DESC entry code
   typedef enum logic [7:0] {
-    BUS_DESC_READ = 8'd0,
-    BUS_DATA_READ = 8'd1,
-    BUS_DATA_WRITE = 8'd2
-  } bus_kind_e;
+    DESC_OK = 8'd0,
+    DESC_OPCODE = 8'd1,
+    DESC_SLOT = 8'd2,
+    DESC_S_DIVIDES_N = 8'd3,
+    DESC_MAX_ITER = 8'd4,
+    DESC_OUTER_TRELLIS = 8'd5,
+    DESC_INNER_TRELLIS = 8'd6,
+    DESC_ALIGNMENT = 8'd7,
+    DESC_FRAME = 8'd8
+  } desc_check_e;
+
+  // PARITY entry address: [15:0] word, [19:16] bank, [20] buffer
+  localparam int unsigned PAR_WORD_W = 16;
+  localparam int unsigned PAR_BANK_W = 4;
 
   // ---- Receive path configuration (receive path section) ----
 
+  localparam int unsigned NUM_CHANNELS = 2;
+  localparam int unsigned CH_A = 0;
+  localparam int unsigned CH_B = 1;
+
+  // Correlator, thresholds and windows
+  localparam int unsigned SYNC_THRESH_W = 12;
+  localparam int unsigned SYNC_CORR_W = SYNC_THRESH_W + 1;
+  localparam int unsigned SYNC_CORR_STAGES = 3;
+  localparam int unsigned SYNC_WINDOW = 8;
+  localparam int unsigned SYNC_MISS_W = 4;
+  localparam int unsigned SYNC_OFFSET_W = N_W + 2;
+
+  // Per-channel deskew delay and the combined delay line, in symbols
+  localparam int unsigned DESKEW_NOMINAL = 94;
+  localparam int unsigned DESKEW_RANGE = 8;
+  localparam int unsigned DESKEW_MIN = DESKEW_NOMINAL - DESKEW_RANGE;
+  localparam int unsigned DESKEW_MAX = DESKEW_NOMINAL + DESKEW_RANGE;
+  localparam int unsigned DESKEW_W = $clog2(DESKEW_MAX + 1);
+  localparam int unsigned SYNC_DELAY = 96;
+  localparam int unsigned SYNC_COMBINE_STAGES = 1;
+
+  // Polarity-corrected channel symbol, one bit wider so that -32 negates
+  localparam int unsigned CH_SYM_W = SYM_W + 1;
+
+  typedef logic signed [SYM_W-1:0] sym_t;
+  typedef logic signed [CH_SYM_W-1:0] ch_sym_t;
+
+  // Record queue of the LLR store
+  localparam int unsigned REC_FIFO_DEPTH = 4;
+
+  // Steps from a marker decision to the writer reaching that marker's first symbol, at offset 0
+  localparam int unsigned SYNC_EVENT_LEAD = SYNC_DELAY - MARKER_LEN - SYNC_WINDOW - SYNC_CORR_STAGES;
+  localparam int unsigned SYNC_LEAD_W = $clog2(SYNC_EVENT_LEAD + SYNC_WINDOW + 1);
+
+  typedef logic signed [SYNC_OFFSET_W-1:0] sync_offset_t;
+
+  // Frame boundary decided by the synchronizer, applied by the writer at the marker's first symbol
+  typedef struct packed {
+    logic capture;
+    logic loss;
+    logic signed [15:0] slip;
+    logic inverted;
+    logic flywheel;
+    logic [SLOT_W-1:0] slot;
+    logic [GEN_W-1:0] generation;
+    logic [N_W-1:0] n;
+    logic [W_W-1:0] w;
+    logic [SYNC_LEAD_W-1:0] lead;
+  } sync_event_t;
+
   // ---- Register map (register file section) ----
+
+  typedef logic [APB_ADDR_W-1:0] reg_addr_t;
+
+  // Identification
+  localparam logic [15:0] ID_IDENT = 16'h5CCC;
+  localparam logic [7:0] ID_VERSION = 8'h01;
+
+  // Control and status
+  localparam reg_addr_t REG_ID = 12'h000;
+  localparam reg_addr_t REG_CTRL = 12'h004;
+  localparam reg_addr_t REG_STATUS = 12'h008;
+  localparam reg_addr_t REG_IRQ_STATUS = 12'h00C;
+  localparam reg_addr_t REG_IRQ_ENABLE = 12'h010;
+  localparam reg_addr_t REG_ABORT = 12'h014;
+  localparam reg_addr_t REG_HALT_CLEAR = 12'h018;
+
+  // Rings
+  localparam reg_addr_t REG_SQ_BASE_LO = 12'h020;
+  localparam reg_addr_t REG_SQ_BASE_HI = 12'h024;
+  localparam reg_addr_t REG_SQ_SIZE = 12'h028;
+  localparam reg_addr_t REG_SQ_TAIL = 12'h02C;
+  localparam reg_addr_t REG_SQ_HEAD = 12'h030;
+  localparam reg_addr_t REG_CQ_BASE_LO = 12'h040;
+  localparam reg_addr_t REG_CQ_BASE_HI = 12'h044;
+  localparam reg_addr_t REG_CQ_SIZE = 12'h048;
+  localparam reg_addr_t REG_CQ_HEAD = 12'h04C;
+  localparam reg_addr_t REG_CQ_TAIL = 12'h050;
+
+  // Receive path
+  localparam reg_addr_t REG_RX_CHAN = 12'h080;
+  localparam reg_addr_t REG_RX_SLOT = 12'h084;
+  localparam reg_addr_t REG_MARKER_LO = 12'h088;
+  localparam reg_addr_t REG_MARKER_HI = 12'h08C;
+  localparam reg_addr_t REG_SYNC_THRESH = 12'h090;
+  localparam reg_addr_t REG_FLYWHEEL = 12'h094;
+  localparam reg_addr_t REG_CHAN_THRESH = 12'h098;
+
+  // Configuration slots, base plus slot times stride plus offset
+  localparam reg_addr_t REG_SLOT_BASE = 12'h100;
+  localparam reg_addr_t REG_SLOT_STRIDE = 12'h040;
+  localparam reg_addr_t SLOT_OFS_K = 12'h000;
+  localparam reg_addr_t SLOT_OFS_PUNCT = 12'h004;
+  localparam reg_addr_t SLOT_OFS_QPP_F1 = 12'h008;
+  localparam reg_addr_t SLOT_OFS_QPP_F2 = 12'h00C;
+  localparam reg_addr_t SLOT_OFS_CRC = 12'h010;
+  localparam reg_addr_t SLOT_OFS_POLY = 12'h014;
+  localparam reg_addr_t SLOT_OFS_OPTIONS = 12'h018;
+  localparam reg_addr_t SLOT_OFS_COMMIT = 12'h01C;
+  localparam reg_addr_t SLOT_OFS_STATUS = 12'h020;
+
+  // Edge tables
+  localparam reg_addr_t REG_TRELLIS_OUTER = 12'h200;
+  localparam reg_addr_t REG_TRELLIS_INNER = 12'h280;
+  localparam reg_addr_t REG_TABLE_CFG = 12'h300;
+  localparam reg_addr_t REG_TABLE_COMMIT = 12'h304;
+  localparam reg_addr_t REG_TABLE_STATUS = 12'h308;
+
+  // Statistics, completion counters indexed by status code
+  localparam reg_addr_t REG_STAT_CPL = 12'h400;
+  localparam reg_addr_t REG_STAT_FRAMES = 12'h420;
+  localparam reg_addr_t REG_STAT_FLYWHEEL = 12'h424;
+  localparam reg_addr_t REG_STAT_SLIPS = 12'h428;
+  localparam reg_addr_t REG_STAT_LOSSES = 12'h42C;
+  localparam reg_addr_t REG_STAT_INVERSIONS = 12'h430;
+  localparam reg_addr_t REG_STAT_OVERFLOWS = 12'h434;
+  localparam reg_addr_t REG_STAT_ITERATIONS = 12'h438;
+  localparam reg_addr_t REG_STAT_DESKEWS = 12'h43C;
+  localparam int unsigned NUM_STATUS = 7;
+  localparam int unsigned STAT_W = 32;
+
+  // Error log
+  localparam reg_addr_t REG_ERR_INFO = 12'h480;
+  localparam reg_addr_t REG_ERR_TAG = 12'h484;
+  localparam reg_addr_t REG_ERR_ADDR_LO = 12'h488;
+  localparam reg_addr_t REG_ERR_ADDR_HI = 12'h48C;
+  localparam reg_addr_t REG_ERR_COUNT = 12'h490;
+  localparam reg_addr_t REG_ERR_POP = 12'h494;
+  localparam int unsigned ERR_LOG_DEPTH = 4;
+  localparam int unsigned ERR_DROP_W = 16;
+
+  // CTRL and STATUS fields
+  localparam int unsigned CTRL_ENABLE = 0;
+  localparam int unsigned CTRL_RX_ENABLE = 1;
+  localparam int unsigned STATUS_BUSY = 0;
+  localparam int unsigned STATUS_HALTED = 1;
+  localparam int unsigned STATUS_SLOT_BUSY = 2;
+  localparam int unsigned STATUS_OUTER_PENDING = 6;
+  localparam int unsigned STATUS_INNER_PENDING = 7;
+  localparam int unsigned STATUS_SYNC_STATE = 8;
+  localparam int unsigned SYNC_STATE_W = 3;
+
+  // Interrupt sources
+  typedef enum logic [2:0] {
+    IRQ_CPL = 3'd0,
+    IRQ_ERR = 3'd1,
+    IRQ_HALT = 3'd2,
+    IRQ_SYNC_LOSS = 3'd3,
+    IRQ_PARITY = 3'd4
+  } irq_source_e;
+  localparam int unsigned NUM_IRQ = 5;
+
+  // Synchronizer states as reported in STATUS
+  typedef enum logic [2:0] {
+    SYNC_SEARCH = 3'd0,
+    SYNC_VERIFY = 3'd1,
+    SYNC_LOCK = 3'd2,
+    SYNC_FLYWHEEL = 3'd3
+  } sync_state_e;
+
+  // ABORT, HALT_CLEAR and ring fields
+  localparam int unsigned ABORT_VALID = 31;
+  localparam int unsigned RING_INDEX_W = 16;
+  localparam int unsigned RING_LOG2_W = 4;
+  localparam int unsigned SQ_BASE_ALIGN = 5;
+  localparam int unsigned CQ_BASE_ALIGN = 4;
+
+  // Receive path fields
+  localparam int unsigned RX_CHAN_EN = 0;
+  localparam int unsigned RX_CHAN_WEIGHT_A = 8;
+  localparam int unsigned RX_CHAN_WEIGHT_B = 12;
+  localparam int unsigned THRESH_TRACK = 16;
+  localparam logic [WEIGHT_W-1:0] RX_WEIGHT_RESET = 4'd8;
+  localparam logic [NUM_CHANNELS-1:0] RX_CHAN_EN_RESET = 2'b01;
+  localparam logic [SYNC_THRESH_W-1:0] THRESH_ACQUIRE_RESET = 12'd320;
+  localparam logic [SYNC_THRESH_W-1:0] THRESH_TRACK_RESET = 12'd192;
+  localparam logic [SYNC_THRESH_W-1:0] THRESH_CHANNEL_RESET = 12'd256;
+  localparam logic [SYNC_MISS_W-1:0] FLYWHEEL_RESET = 4'd3;
+
+  // Slot fields
+  localparam int unsigned PUNCT_MASK_LSB = 16;
+  localparam int unsigned OPTIONS_RULE = 8;
+  localparam int unsigned SLOT_ST_COMMITTED = 0;
+  localparam int unsigned SLOT_ST_VALID = 1;
+  localparam int unsigned SLOT_ST_S_DIVIDES_N = 2;
+  localparam int unsigned SLOT_ST_BUSY = 3;
+  localparam int unsigned SLOT_ST_GENERATION = 8;
+  localparam int unsigned SLOT_ST_N = 16;
+
+  // Edge table fields
+  localparam int unsigned EDGE_W = 2 * STATE_W + 3;
+  localparam int unsigned TABLE_CFG_NU_INNER = 4;
+  localparam int unsigned TABLE_ST_PENDING = 4;
+
+  // Error log fields
+  localparam int unsigned ERR_INFO_CODE = 8;
+  localparam int unsigned ERR_INFO_SQ_INDEX = 16;
+  localparam int unsigned ERR_COUNT_DROPPED = 16;
+  localparam int unsigned ERR_POP_POP = 0;
+  localparam int unsigned ERR_POP_CLEAR_DROPPED = 1;
 
 endpackage

@@ -5,25 +5,27 @@ interface rsc_rx_cfg_if
 ();
 
   logic rx_enable;
-  logic [1:0] ch_enable;
-  logic [1:0][WEIGHT_W-1:0] ch_weight;
+  logic [NUM_CHANNELS-1:0] ch_enable;
+  logic [NUM_CHANNELS-1:0][WEIGHT_W-1:0] ch_weight;
   logic [SLOT_W-1:0] rx_slot;
   logic [GEN_W-1:0] rx_generation;
   logic rx_slot_valid;
   logic [N_W-1:0] rx_n;
   logic [W_W-1:0] rx_w;
   logic [MARKER_LEN-1:0] marker;
-  logic [11:0] thresh_acquire;
-  logic [11:0] thresh_track;
-  logic [3:0] flywheel_max;
+  logic [SYNC_THRESH_W-1:0] thresh_acquire;
+  logic [SYNC_THRESH_W-1:0] thresh_track;
+  logic [SYNC_THRESH_W-1:0] thresh_channel;
+  logic [SYNC_MISS_W-1:0] flywheel_max;
 
   // Status and event pulses for statistics
-  logic [2:0] sync_state;
+  sync_state_e sync_state;
   logic ev_frame;
   logic ev_flywheel;
   logic ev_slip;
   logic ev_loss;
   logic ev_inverted;
+  logic ev_deskew;
   logic ev_overflow;
 
   modport regfile(
@@ -38,6 +40,7 @@ interface rsc_rx_cfg_if
       output marker,
       output thresh_acquire,
       output thresh_track,
+      output thresh_channel,
       output flywheel_max,
       input sync_state,
       input ev_frame,
@@ -45,10 +48,13 @@ interface rsc_rx_cfg_if
       input ev_slip,
       input ev_loss,
       input ev_inverted,
+      input ev_deskew,
       input ev_overflow
   );
 
-  modport rx(
+  modport ingress(input rx_enable, input ch_enable, input rx_slot_valid, output ev_overflow);
+
+  modport sync(
       input rx_enable,
       input ch_enable,
       input ch_weight,
@@ -60,6 +66,7 @@ interface rsc_rx_cfg_if
       input marker,
       input thresh_acquire,
       input thresh_track,
+      input thresh_channel,
       input flywheel_max,
       output sync_state,
       output ev_frame,
@@ -67,7 +74,7 @@ interface rsc_rx_cfg_if
       output ev_slip,
       output ev_loss,
       output ev_inverted,
-      output ev_overflow
+      output ev_deskew
   );
 
 endinterface

@@ -1,0 +1,66 @@
+// Channel LLR store read side
+
+interface rsc_llr_rd_if
+  import rsc_pkg::*;
+#(
+    parameter int unsigned S = S_LARGE
+);
+
+  // Head of the record queue, frames and loss records in arrival order.
+  // Pulse rec_pop for one clock to drop the head record and release its frame buffer.
+  logic rec_valid;
+  frame_rec_t rec;
+  logic rec_pop;
+
+  // Read of the head frame, one offset common to all S banks. Legal only while rec_valid is
+  // high and rec.loss is low. Bank t at offset j holds frame symbol t * W + j.
+  logic rd_en;
+  logic [W_W-1:0] rd_offset;
+
+  // Read data, one clock after rd_en
+  logic rd_valid;
+  llr_t [S-1:0] rd_llr;
+  logic rd_parity_err;
+  logic [BANK_W-1:0] rd_err_bank;
+
+  modport store(
+      output rec_valid,
+      output rec,
+      input rec_pop,
+      input rd_en,
+      input rd_offset,
+      output rd_valid,
+      output rd_llr,
+      output rd_parity_err,
+      output rd_err_bank
+  );
+
+  // Record consumer (job engine)
+  modport job(input rec_valid, input rec, output rec_pop);
+
+  // Frame reader (decode datapath)
+  modport reader(
+      input rec_valid,
+      input rec,
+      output rd_en,
+      output rd_offset,
+      input rd_valid,
+      input rd_llr,
+      input rd_parity_err,
+      input rd_err_bank
+  );
+
+  // Record consumer and reader in one unit
+  modport user(
+      input rec_valid,
+      input rec,
+      output rec_pop,
+      output rd_en,
+      output rd_offset,
+      input rd_valid,
+      input rd_llr,
+      input rd_parity_err,
+      input rd_err_bank
+  );
+
+endinterface
