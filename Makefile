@@ -1,0 +1,114 @@
+# roller-sccc build targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= large
+TEST ?= all
+SEED ?= 1
+TOP ?= rsc_top
+OUT ?= build
+PARALLEL ?= 0
+
+S_large := 8
+S_small := 2
+BUILDS := large small
+
+# Parameters given to the top for each build (empty for a stand-in top without S)
+TOP_PARAMS ?= S=$(S_$(or $*,$(BUILD)))
+
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR := $(FLOW_HOME)/platforms/ihp-sg13g2
+export TMPDIR := /tmp
+
+MODEL_LISTS := -f dv/models/models.f
+
+.PHONY: help lint filelists test elab model synth pnr mutants mutants-ci ci clean \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "make lint                  Verilator -Wall and slang on both builds"
+	@echo "make test BUILD=large|small [TEST=name] [SEED=n]"
+	@echo "make elab                  Yosys latch, loop and driver checks on both builds"
+	@echo "make model                 reference model curves"
+	@echo "make synth [BUILD=...]     synthesis to IHP SG13G2 cells and timing at the slow corner"
+	@echo "make pnr [DESIGN=...]      OpenROAD flow from syn/config.mk"
+	@echo "make mutants               run every enabled mutant"
+	@echo "make ci                    lint, test on both builds, elab, mutants"
+
+# Lint
+filelists:
+	@scripts/check_filelists.sh
+
+lint: filelists $(addprefix lint-,$(BUILDS))
+	@echo "lint: PASS"
+
+$(addprefix lint-,$(BUILDS)): lint-%: filelists
+	@echo "lint: verilator -Wall, build $*, top $(TOP) $(TOP_PARAMS)"
+	verilator --lint-only -Wall --timing rtl/rsc_waivers.vlt -f rtl/rsc_$*.f $(MODEL_LISTS) \
+		--top-module $(TOP) $(addprefix -G,$(TOP_PARAMS))
+	@echo "lint: slang, build $*, top $(TOP) $(TOP_PARAMS)"
+	slang -Werror --quiet -f rtl/rsc_$*.f $(MODEL_LISTS) --top $(TOP) \
+		$(foreach p,$(TOP_PARAMS),-G $(p))
+
+# Simulation
+test:
+	@which verilator > /dev/null || { echo "FAIL: verilator not found"; exit 1; }
+	python3 scripts/run_tests.py --build $(BUILD) --test $(TEST) --seed $(SEED) --out $(OUT) \
+		--parallel $(PARALLEL)
+
+# Elaboration checks
+elab: $(addprefix elab-,$(BUILDS))
+	@echo "elab: PASS"
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(OUT)/elab
+	@echo "elab: yosys, build $*, top $(TOP) $(TOP_PARAMS), log $(OUT)/elab/$*.log"
+	ELAB_TOP=$(TOP) ELAB_PARAMS="$(TOP_PARAMS)" ELAB_FILELIST=rtl/rsc_$*.f \
+		PLATFORM_DIR=$(PLATFORM_DIR) yosys -q -l $(OUT)/elab/$*.log -c syn/elab.tcl
+
+# Reference model
+model:
+	PYTHONPATH=model python3 -m rsc_model.curves $(MODEL_ARGS)
+
+# Synthesis and timing
+synth:
+	@mkdir -p $(OUT)/synth/$(BUILD)
+	@echo "synth: yosys, build $(BUILD), top $(TOP), log $(OUT)/synth/$(BUILD)/yosys.log"
+	SYNTH_TOP=$(TOP) SYNTH_PARAMS="$(TOP_PARAMS)" \
+		SYNTH_FILELIST=rtl/rsc_$(BUILD).f SYNTH_OUT=$(OUT)/synth/$(BUILD) \
+		PLATFORM_DIR=$(PLATFORM_DIR) yosys -l $(OUT)/synth/$(BUILD)/yosys.log -c syn/synth.tcl \
+		> /dev/null
+	@grep -A60 "Printing statistics" $(OUT)/synth/$(BUILD)/yosys.log | grep -E "cells|Chip area" | tail -3
+	@echo "synth: OpenSTA at the slow corner, report $(OUT)/synth/$(BUILD)/timing.rpt"
+	SYNTH_TOP=$(TOP) SYNTH_OUT=$(OUT)/synth/$(BUILD) PLATFORM_DIR=$(PLATFORM_DIR) \
+		sta -no_init -exit syn/sta.tcl | tee $(OUT)/synth/$(BUILD)/timing.rpt
+
+# Place and route with the stock flow
+DESIGN ?= rsc_top
+DESIGN_PARAMS ?= S 2
+pnr:
+	@test -f $(FLOW_HOME)/Makefile || { echo "FAIL: no OpenROAD flow at $(FLOW_HOME)"; exit 1; }
+	@echo "pnr: $(DESIGN) ($(DESIGN_PARAMS)), work folder $(OUT)/pnr/$(DESIGN)"
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		WORK_HOME=$(abspath $(OUT))/pnr/$(DESIGN) DESIGN_NAME=$(DESIGN) \
+		VERILOG_TOP_PARAMS="$(DESIGN_PARAMS)"
+
+# Mutation testing
+mutants:
+	python3 dv/mutants/run_mutants.py --out $(OUT)/mutants
+
+mutants-ci: mutants
+
+# Continuous integration
+ci:
+	@failed=""; \
+	for step in lint "test BUILD=large" "test BUILD=small" elab mutants-ci; do \
+		echo "=== make $$step"; \
+		$(MAKE) --no-print-directory $$step || failed="$$failed [$$step]"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "ci: FAIL$$failed"; exit 1; fi; \
+	echo "ci: PASS"
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,13 @@
+rtl/rsc_ram_chk.sv
+dv/ctrl/rsc_axi_mgr_chk.sv
+dv/ctrl/rsc_job_engine_chk.sv
+dv/dp/rsc_decoder_chk.sv
+dv/dp/rsc_outer_gearbox_chk.sv
+dv/dp/rsc_qpp_gen_chk.sv
+dv/regfile/rsc_regfile_chk.sv
+dv/rx/rsc_frame_sync_chk.sv
+dv/rx/rsc_ingress_chk.sv
+dv/rx/rsc_llr_store_chk.sv
+dv/siso/rsc_metric_manager_chk.sv
+dv/siso/rsc_siso_chk.sv
+dv/enc/rsc_encoder_chk.sv

@@ -1,0 +1,111 @@
+// RAM wrapper testbench
+
+module rsc_ram_tb #(
+    parameter int unsigned S = 8
+);
+
+  localparam int unsigned NUM_ENVS = 5;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  logic clk;
+  int unsigned seed = 1;
+  int unsigned cycles;
+  logic [NUM_ENVS-1:0] done;
+  int unsigned errors[NUM_ENVS];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // One environment per mapping
+  rsc_ram_env #(
+      .LABEL("flops"),
+      .DEPTH(40),
+      .WIDTH(10)
+  ) u_flops (
+      .clk   (clk),
+      .seed  (seed),
+      .done  (done[0]),
+      .errors(errors[0])
+  );
+
+  rsc_ram_env #(
+      .LABEL ("one_macro"),
+      .DEPTH (1024),
+      .WIDTH (15),
+      .MACROS(1)
+  ) u_one_macro (
+      .clk   (clk),
+      .seed  (seed + 1),
+      .done  (done[1]),
+      .errors(errors[1])
+  );
+
+  rsc_ram_env #(
+      .LABEL ("tiled"),
+      .DEPTH (2048),
+      .WIDTH (70),
+      .LANES (2),
+      .MACROS(10)
+  ) u_tiled (
+      .clk   (clk),
+      .seed  (seed + 2),
+      .done  (done[2]),
+      .errors(errors[2])
+  );
+
+  rsc_ram_env #(
+      .LABEL ("macro_tail"),
+      .DEPTH (2049),
+      .WIDTH (6),
+      .MACROS(2)
+  ) u_macro_tail (
+      .clk   (clk),
+      .seed  (seed + 3),
+      .done  (done[3]),
+      .errors(errors[3])
+  );
+
+  rsc_ram_env #(
+      .LABEL ("lane_pairs"),
+      .DEPTH (1025),
+      .WIDTH (12),
+      .LANES (2),
+      .MACROS(1)
+  ) u_lane_pairs (
+      .clk   (clk),
+      .seed  (seed + 4),
+      .done  (done[4]),
+      .errors(errors[4])
+  );
+
+  // Stop a hung run
+  initial cycles = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles == WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  initial begin
+    int unsigned total;
+
+    void'($value$plusargs("seed=%d", seed));
+    $display("rsc_ram_tb: S = %0d, seed %0d", S, seed);
+    wait (&done);
+
+    total = 0;
+    foreach (errors[i]) total += errors[i];
+    if (total == 0) begin
+      $display("PASS rsc_ram_tb after %0d cycles", cycles);
+    end else begin
+      $display("FAIL rsc_ram_tb: %0d errors", total);
+    end
+    $finish;
+  end
+
+endmodule

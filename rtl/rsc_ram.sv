@@ -1,0 +1,107 @@
+// Single-port RAM with parity
+
+module rsc_ram #(
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned LANES  = 1,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              req,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    input  logic [ WIDTH-1:0] wmask,
+    output logic [ WIDTH-1:0] rdata,
+    output logic              rvalid,
+    output logic [ LANES-1:0] parity_err
+);
+
+  // Arrays above this size must be macros in the flow
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+
+  localparam int unsigned LANE_W = WIDTH / LANES;
+  localparam int unsigned STORE_W = WIDTH + LANES;
+
+  logic [STORE_W-1:0] store_wdata;
+  logic [STORE_W-1:0] store_wmask;
+  logic [STORE_W-1:0] store_rdata;
+  logic [  LANES-1:0] wparity;
+  logic [  LANES-1:0] lane_written;
+
+  if (LANES == 0 || WIDTH % LANES != 0) begin : g_bad_lanes
+    $error("rsc_ram: WIDTH %0d is not a whole number of %0d parity lanes", WIDTH, LANES);
+  end
+
+  // Even parity per lane, written with any write to the lane
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      wparity[l]      = ^wdata[l*LANE_W+:LANE_W];
+      lane_written[l] = |wmask[l*LANE_W+:LANE_W];
+    end
+  end
+
+  assign store_wdata = {wparity, wdata};
+  assign store_wmask = {lane_written, wmask};
+
+`ifndef SYNTHESIS
+  // Flip one stored bit for parity error injection, data bits first, then one parity bit per lane
+  task automatic flip_bit(input int unsigned address, input int unsigned position);
+    if (address >= DEPTH || position >= STORE_W) begin
+      $fatal(1, "%m: no stored bit %0d of word %0d", position, address);
+    end
+    g_array.u_array.flip_bit(address, position);
+  endtask
+`endif
+
+  // Storage
+  if (DEPTH * STORE_W > FLOP_MAX_BITS) begin : g_array
+    rsc_ram_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(STORE_W)
+    ) u_array (
+        .clk  (clk),
+        .req  (req),
+        .we   (we),
+        .addr (addr),
+        .wdata(store_wdata),
+        .wmask(store_wmask),
+        .rdata(store_rdata)
+    );
+  end else begin : g_array
+    rsc_ram_flops #(
+        .DEPTH(DEPTH),
+        .WIDTH(STORE_W)
+    ) u_array (
+        .clk  (clk),
+        .req  (req),
+        .we   (we),
+        .addr (addr),
+        .wdata(store_wdata),
+        .wmask(store_wmask),
+        .rdata(store_rdata)
+    );
+  end
+
+  // Read data follows the request by one clock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+    end else begin
+      rvalid <= req && !we;
+    end
+  end
+
+  // Check parity with the read data
+  // Macro data leaves the macro 7 to 9 ns after the clock at the slow corner, so a user should
+  // register rdata and parity_err before any further logic.
+  assign rdata = store_rdata[WIDTH-1:0];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      parity_err[l] = rvalid && (^{store_rdata[WIDTH+l], store_rdata[l*LANE_W+:LANE_W]});
+    end
+  end
+
+endmodule

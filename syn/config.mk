@@ -1,0 +1,59 @@
+# OpenROAD flow configuration
+
+REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Design, whole or one unit at a reduced size
+export DESIGN_NAME ?= rsc_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export PLATFORM = ihp-sg13g2
+export VERILOG_TOP_PARAMS ?= S 2
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell grep -v '^\#' $(REPO_ROOT)/rtl/rsc_small.f))
+export SDC_FILE = $(REPO_ROOT)/syn/rsc.sdc
+
+# SRAM macros with ready views in the platform
+SRAM_MACROS = \
+  RM_IHPSG13_1P_64x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x48_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x8_c2_bm_bist \
+  RM_IHPSG13_1P_1024x16_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_1P_2048x64_c2_bm_bist \
+  RM_IHPSG13_1P_4096x8_c3_bm_bist \
+  RM_IHPSG13_1P_4096x16_c3_bm_bist
+SRAM_DIR = $(FLOW_HOME)/platforms/$(PLATFORM)
+
+# The macro liberty files give max_capacitance in farads under a pF unit, which the resizer
+# rejects as zero. The flow reads copies with the value in pF, made in the work folder.
+SRAM_LIB_DIR := $(or $(WORK_HOME),$(REPO_ROOT)/build/pnr)/sram_lib
+SRAM_LIB_COPIES := $(shell mkdir -p $(SRAM_LIB_DIR) && \
+  for lib in $(SRAM_DIR)/lib/RM_IHPSG13_1P_*.lib; do \
+    sed 's/max_capacitance  : "6.4e-14"/max_capacitance  : 0.064/' $$lib \
+      > $(SRAM_LIB_DIR)/$$(basename $$lib); \
+  done)
+
+export ADDITIONAL_LEFS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_LIB_DIR)/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_LIB_DIR)/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_LIB_DIR)/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+
+# Sign-off corners
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# Floorplan and power
+# The IHP power ring needs a core of at least 100 um, so small units get a fixed die.
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY ?= 0.6
+export MACRO_PLACE_HALO ?= 40 40
+export PDN_TCL = $(REPO_ROOT)/syn/pdn.tcl
+
+# Decap cells break rule M1.b, so fill uses filler cells only
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+export NUM_CORES ?= $(shell nproc)

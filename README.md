@@ -1,0 +1,73 @@
+# roller-sccc
+
+roller-sccc is a serially concatenated convolutional code subsystem for aeronautical telemetry receivers. It combines two streams of 6-bit soft symbols, finds the frame marker, stores each frame and decodes it with S soft-output Viterbi engines that alternate between the inner and the outer code. An encoder on the same descriptor rings produces frames for the modulator. Firmware drives the block through APB4 registers and descriptor rings in memory reached over a 64-bit AXI4 manager. Everything runs on one 64 MHz clock with one synchronous reset, in IHP SG13G2 with its SRAM macros.
+
+```
+ demod A --+                                                      +--- APB4 --- rsc_regfile --- irq
+ demod B --+- rsc_ingress - rsc_frame_sync - rsc_llr_store --+    |               | slots, trellis tables
+                                        (ping-pong, S banks) |    |               |
+                              rsc_qpp_gen -- rsc_iter_ctrl --+-- S x rsc_siso_engine
+                                             |  extrinsic and decision memories
+                                             +-- rsc_out_packer (CRC, DMA) --+
+ modulator <-- rsc_encoder --------------------------------------------------+
+                                                      rsc_job_engine - rsc_axi_mgr --- AXI4 (64-bit)
+```
+
+## Features
+
+- Outer code of rate 1/2 and inner recursive code of rate 1, each with up to 16 states, loaded at run time as edge tables.
+- Code blocks of up to 8,192 information bits, rates from 1/2 to 4/5 by puncturing, and a quadratic permutation polynomial interleaver.
+- Two-channel diversity combining with run-time weights and erasures.
+- Frame synchronizer for a programmable 64-bit marker and its inverse, with slip realignment, flywheel and loss reporting.
+- Up to 16 iterations, stopped early on a CRC pass (16, 24 or 32-bit programmable polynomial) or stable hard decisions.
+- Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
+- Two builds: large with S = 8 engines and small with S = 2.
+
+## Running
+
+You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with NumPy, and for the physical targets OpenSTA, the OpenROAD flow (`FLOW_HOME`) and the IHP SG13G2 PDK (`PDK_ROOT`).
+
+| command | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make test BUILD=large` | every test of the large build (`BUILD=small` for the small one) |
+| `make test BUILD=small TEST=sync_slip SEED=11` | one test with one seed |
+| `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make model` | floating-point and fixed-point curves of the reference model |
+| `make synth BUILD=large` | synthesis to IHP SG13G2 cells and timing at the slow corner |
+| `make pnr DESIGN=rsc_top DESIGN_PARAMS="S 2"` | place and route with the OpenROAD flow |
+| `make mutants` | every enabled mutant against its test |
+| `bash .ci/run` | what CI runs: `make ci`, which is lint, test on both builds, elab and mutants |
+
+Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run logs in `build/<BUILD>/<test>/`.
+
+## Adding files and tests
+
+Every RTL file is listed in `rtl/rsc_large.f` and `rtl/rsc_small.f`, the package and interfaces first and every module after the modules it instantiates. Bound checker modules (`*_chk.sv`) are listed in `dv/chk.f` instead. `make lint` fails when a file under `rtl/` is missing from these lists.
+
+A test is registered with one line in `dv/tests/<unit>.list`:
+
+```
+<test_name> <tb_top> <tb_filelist> <builds> <max_seconds> <gen_cmd> [plusargs...]
+```
+
+The runner compiles `rtl/rsc_<build>.f`, the SRAM models, the checkers and the testbench list with `-GS=8` or `-GS=2`, then runs the binary with `+seed=` and `+out=`. A test passes only when it exits with 0, prints a line starting with `PASS`, and prints no line containing `FAIL`, `%Error` or `%Fatal`. A test named in `dv/tests/known_failures.list` is reported as XFAIL or XPASS and does not fail the run.
+
+Mutants are one-line faults kept in `dv/mutants/mutants.tsv`. `dv/mutants/draw_mutants.py` adds rows to the table (`--dry-run` shows them first), and each row is run against the test that `dv/mutants/unit_tests.tsv` names for its unit. A row is enabled once that test passes.
+
+## Results
+
+| figure | target | result | measured by |
+|---|---|---|---|
+| Throughput, large build, K = 8,192, rate 1/2, 8 iterations | 18 Mbit/s | not measured yet | `make test BUILD=large` |
+| Throughput, small build, same job | 4.8 Mbit/s | not measured yet | `make test BUILD=small` |
+| Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | not measured yet | `make model` |
+| Relock at the next marker after a slip of 1 to 7 symbols | 99% of trials | not measured yet | `make test BUILD=large` |
+| Cycles from an abort, bus error or parity error to ready | 256 | not measured yet | `make test BUILD=large` |
+| Worst setup slack at the slow corner, 64 MHz | 0 ns or more | not measured yet | `make synth` |
+| Routed design, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | not measured yet | `make pnr` |
+| Mutants killed | 30, at most 2 waived | not measured yet | `make mutants` |
+
+## Known issues
+
+Open failures, missed targets and features not yet built are listed in `doc/known_issues.rst`.
