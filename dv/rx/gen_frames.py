@@ -1,0 +1,386 @@
+#!/usr/bin/env python3
+"""Receive path test streams"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "model"))
+
+from rsc_model import channel  # noqa: E402
+from rsc_model.encoder import MARKER_DEFAULT, marker_bits  # noqa: E402
+
+BUILDS = {"large": 8, "small": 2}
+MARKER_LEN = 64
+PREAMBLE = 200
+TAIL = 300
+RATE = 0.5
+
+# Operating point of the slip trials, taken as the Eb/N0 of BER 1e-4 at rate 1/2. It is provisional
+# until the reference model publishes its curve.
+SLIP_EBN0_DB = 2.5
+SLIP_TRIALS = 1000
+
+DEFAULTS = {
+    "k": 64,
+    "frames": 8,
+    "ebn0": 4.0,
+    "q_scale": 8.0,
+    "erase": 0.0,
+    "weights": (8, 8),
+    "enable": (1, 1),
+    "thr_acq": 640,
+    "thr_track": 560,
+    "thr_chan": 300,
+    "fly_max": 3,
+    "gap": (0, 0),
+    "stalls": [],
+    "slips": [],
+    "invert_from": (None, None),
+    "bad_markers": [],
+    "consumer_delay": 0,
+    "consumer_jitter": 0,
+    "reset_frame": None,
+    "trials": 0,
+    "pause": 0,
+    "slot": 1,
+    "generation": 0x5A,
+}
+
+
+def case_params(name, rng):
+    p = dict(DEFAULTS)
+    if name == "rx_clean":
+        p.update(k=512, frames=6, erase=0.02)
+    elif name == "rx_weights":
+        p.update(frames=6, q_scale=16.0, weights=(13, 6), erase=0.05, thr_acq=1300, thr_track=1100, thr_chan=700)
+    elif name == "rx_single":
+        p.update(frames=6, enable=(1, 0), weights=(8, 3), gap=(10, 30), thr_acq=320, thr_track=280)
+    elif name == "rx_inverted":
+        p.update(frames=6, invert_from=(0, 0))
+    elif name == "rx_stall":
+        p.update(frames=8, gap=(30, 20), stalls=[(0, 3, 30, 50), (1, 5, 10, 40), (0, 6, -20, 25)], pause=1)
+    elif name == "rx_slip_both":
+        p.update(frames=14, slips=[(2, "both", -3), (5, "both", 5), (8, "both", -7), (11, "both", 1)])
+    elif name == "rx_slip_one":
+        p.update(frames=17, slips=[(2, "b", -4), (5, "a", 6), (8, "b", 2), (11, "a", -7), (14, "b", -8)])
+    elif name == "rx_invert_one":
+        p.update(frames=8, invert_from=(None, 3))
+    elif name == "rx_loss":
+        p.update(frames=14, bad_markers=[2, 6, 7, 8])
+    elif name == "rx_backpressure":
+        p.update(frames=8, consumer_delay=1500, gap=(5, 5))
+    elif name == "rx_swap":
+        p.update(frames=12, consumer_delay=200, consumer_jitter=120)
+    elif name == "rx_reset":
+        p.update(frames=8, reset_frame=3)
+    elif name == "sync_slip":
+        p.update(frames=3 * SLIP_TRIALS, ebn0=SLIP_EBN0_DB, trials=SLIP_TRIALS)
+        relative = 0
+        slips = []
+        for t in range(SLIP_TRIALS):
+            frame = 3 * t + 1
+            amount = int(rng.integers(1, 8))
+            kind = ["both", "a", "b"][int(rng.integers(0, 3))]
+            sign = 1 if rng.integers(0, 2) else -1
+            if kind != "both":
+                # Keep the skew between the channels within the deskew range
+                step = sign * amount * (1 if kind == "a" else -1)
+                if abs(relative + step) > 8:
+                    sign = -sign
+                    step = -step
+                relative += step
+            slips.append((frame, kind, sign * amount))
+        p["slips"] = slips
+    else:
+        sys.exit("unknown case %s" % name)
+    return p
+
+
+class Stream:
+    """Received symbols of one channel, each tagged with its transmit position (-1 when inserted)."""
+
+    def __init__(self, symbols, erased):
+        self.pos = np.arange(len(symbols))
+        self.sym = np.asarray(symbols, dtype=np.int64)
+        self.erased = np.asarray(erased, dtype=bool)
+        self.inv = None
+
+    def apply_slips(self, slips):
+        pos, sym, erased = [], [], []
+        last = 0
+        for at, amount, noise in sorted(slips, key=lambda item: item[0]):
+            pos.append(self.pos[last:at])
+            sym.append(self.sym[last:at])
+            erased.append(self.erased[last:at])
+            if amount < 0:
+                last = at - amount
+            else:
+                pos.append(np.full(amount, -1))
+                sym.append(noise)
+                erased.append(np.zeros(amount, dtype=bool))
+                last = at
+        pos.append(self.pos[last:])
+        sym.append(self.sym[last:])
+        erased.append(self.erased[last:])
+        self.pos = np.concatenate(pos)
+        self.sym = np.concatenate(sym)
+        self.erased = np.concatenate(erased)
+
+    def index_of(self, tx_pos):
+        if self.inv is None:
+            self.inv = np.full(int(self.pos.max()) + 1, -1)
+            kept = np.nonzero(self.pos >= 0)[0]
+            self.inv[self.pos[kept]] = kept
+        index = int(self.inv[tx_pos])
+        assert index >= 0, "transmit position %d was dropped" % tx_pos
+        return index
+
+
+def build(p, seed, out_dir, s):
+    rng = np.random.default_rng(seed)
+    k = p["k"]
+    n = 2 * (k + 4)
+    w = n // s
+    frames = p["frames"]
+    period = n + MARKER_LEN
+
+    # Transmit bits: preamble, frames and a closing marker with its frame
+    marker = marker_bits(MARKER_DEFAULT)
+    total_frames = frames + 1
+    length = PREAMBLE + total_frames * period + TAIL
+    bits = rng.integers(0, 2, length).astype(np.uint8)
+    starts = [PREAMBLE + f * period for f in range(total_frames + 1)]
+    for f in range(total_frames + 1):
+        if f in p["bad_markers"] or starts[f] + MARKER_LEN > length:
+            continue
+        bits[starts[f]:starts[f] + MARKER_LEN] = marker
+
+    # Noisy symbols per channel, inverted from a frame's midpoint where asked
+    streams = []
+    for c in range(2):
+        analog = channel.awgn(channel.modulate(bits), p["ebn0"], RATE, rng)
+        inv = p["invert_from"][c]
+        if inv is not None:
+            first = 0 if inv == 0 else starts[inv] + MARKER_LEN + n // 2
+            analog[first:] = -analog[first:]
+        symbols = channel.quantise(analog, p["q_scale"])
+        erased = rng.random(length) < p["erase"]
+        streams.append(Stream(symbols, erased))
+
+    # Slips inside a frame's data, dropping or inserting symbols
+    slip_at = {}
+    per_channel = ([], [])
+    for frame, kind, amount in p["slips"]:
+        at = starts[frame] + MARKER_LEN + int(rng.integers(8, n - 16))
+        slip_at[frame] = (kind, amount)
+        for c in range(2):
+            if kind == "both" or kind == "ab"[c]:
+                noise = None
+                if amount > 0:
+                    noise = channel.quantise(channel.awgn(channel.modulate(rng.integers(0, 2, amount)), p["ebn0"],
+                                                          RATE, rng), p["q_scale"])
+                per_channel[c].append((at, amount, noise))
+    for c in range(2):
+        streams[c].apply_slips(per_channel[c])
+
+    # Even out the channel lengths so that neither source ends early
+    longest = max(len(stream.sym) for stream in streams)
+    for stream in streams:
+        extra = longest - len(stream.sym)
+        if extra:
+            stream.pos = np.concatenate([stream.pos, np.full(extra, -1)])
+            stream.sym = np.concatenate([stream.sym, rng.integers(-8, 8, extra)])
+            stream.erased = np.concatenate([stream.erased, np.zeros(extra, dtype=bool)])
+
+    # Expected records from the synchronizer rules
+    weights = p["weights"]
+    enable = p["enable"]
+    inverted_from = []
+    for c in range(2):
+        inv = p["invert_from"][c]
+        inverted_from.append(None if inv is None else (0 if inv == 0 else starts[inv] + MARKER_LEN + n // 2))
+
+    def combined(index_a, index_b, count, correct, inverted):
+        a = streams[0].sym[index_a:index_a + count]
+        b = streams[1].sym[index_b:index_b + count]
+        if correct[0]:
+            a = channel.invert(a)
+        if correct[1]:
+            b = channel.invert(b)
+        value = channel.combine(a, b, weights[0], weights[1], streams[0].erased[index_a:index_a + count],
+                                streams[1].erased[index_b:index_b + count], bool(enable[0]), bool(enable[1]))
+        return [int(v) for v in (-value if inverted else value)]
+
+    first_frame = 0 if p["reset_frame"] is None else p["reset_frame"]
+    records = []
+    state = "search"
+    misses = 0
+    correct = [False, False]
+    polarity = False
+    open_frame = None
+    damaged = set(slip_at.keys())
+    for c in range(2):
+        if p["invert_from"][c] not in (None, 0):
+            damaged.add(p["invert_from"][c])
+
+    def close(frame, slip):
+        kind = slip_at.get(frame, (None, 0))[0]
+        record = {"loss": 0, "frame": frame, "inverted": int(frame_polarity[frame]),
+                  "flywheel": int(frame_flywheel[frame]), "slip": slip, "content": None}
+        if p["trials"] and frame in damaged:
+            record["slip"] = None
+        elif frame in damaged and kind == "both":
+            start_a = streams[0].index_of(starts[frame] + MARKER_LEN)
+            start_b = streams[1].index_of(starts[frame] + MARKER_LEN)
+            end_a = streams[0].index_of(starts[frame + 1])
+            size = end_a - start_a
+            data = combined(start_a, start_b, min(size, n), frame_correct[frame], frame_polarity[frame])
+            record["content"] = data + [0] * (n - len(data))
+            record["slip"] = size - n
+        elif frame in damaged:
+            record["slip"] = None
+        else:
+            start_a = streams[0].index_of(starts[frame] + MARKER_LEN)
+            start_b = streams[1].index_of(starts[frame] + MARKER_LEN)
+            record["content"] = combined(start_a, start_b, n, frame_correct[frame], frame_polarity[frame])
+        records.append(record)
+
+    frame_polarity = {}
+    frame_flywheel = {}
+    frame_correct = {}
+    for f in range(first_frame, total_frames):
+        good = f not in p["bad_markers"]
+        if good:
+            # Correct the channel that disagrees with the frame polarity, then take the combined one
+            actual = [inverted_from[c] is not None and starts[f] >= inverted_from[c] for c in range(2)]
+            effective = [actual[c] != correct[c] for c in range(2)]
+            if all(enable) and effective[0] != effective[1] and state in ("lock", "flywheel"):
+                for c in range(2):
+                    if effective[c] != polarity:
+                        correct[c] = not correct[c]
+                effective = [actual[c] != correct[c] for c in range(2)]
+            polarity = effective[0] if enable[0] else effective[1]
+
+        # Step the state machine at this marker
+        prev = open_frame
+        open_frame = None
+        loss = False
+        if state == "search":
+            if good:
+                state = "verify"
+                open_frame = f
+        elif good:
+            state = "lock"
+            misses = 0
+            open_frame = f
+        elif state == "verify":
+            state = "search"
+        else:
+            misses += 1
+            if misses >= max(p["fly_max"], 1):
+                state = "search"
+                misses = 0
+                loss = True
+            else:
+                state = "flywheel"
+                open_frame = f
+
+        if prev is not None:
+            both = prev in slip_at and slip_at[prev][0] == "both"
+            close(prev, slip_at[prev][1] if both else 0)
+        if loss:
+            records.append({"loss": 1, "frame": f})
+        if open_frame is not None:
+            frame_polarity[f] = polarity
+            frame_flywheel[f] = not good
+            frame_correct[f] = list(correct)
+
+    info = {"n": n, "w": w, "starts": starts, "streams": streams, "length": length}
+    return records, info
+
+
+def write_case(name, p, records, info, out_dir, rng):
+    os.makedirs(out_dir, exist_ok=True)
+    n = info["n"]
+    streams = info["streams"]
+
+    # Source files: idle cycles before each symbol, then the symbol with bit 6 marking an erasure
+    for c, stream in enumerate(streams):
+        gaps = np.zeros(len(stream.sym), dtype=np.int64)
+        if p["gap"][c]:
+            mask = rng.random(len(stream.sym)) < p["gap"][c] / 100.0
+            gaps[mask] = rng.integers(1, 5, int(mask.sum()))
+        for ch, frame, offset, cycles in p["stalls"]:
+            if ch == c:
+                gaps[stream.index_of(info["starts"][frame] + offset)] += cycles
+        if not p["enable"][c]:
+            values = rng.integers(-32, 32, len(stream.sym))
+            flags = rng.random(len(stream.sym)) < 0.5
+        else:
+            values = stream.sym
+            flags = stream.erased
+        with open(os.path.join(out_dir, "chan_%s.txt" % "ab"[c]), "w") as handle:
+            for gap, value, flag in zip(gaps, values, flags):
+                handle.write("%x %02x\n" % (min(int(gap), 255), (int(value) & 0x3F) | (0x40 if flag else 0)))
+
+    # Reset point: a symbol index of channel A before the first expected frame's marker
+    reset_at = 0xFFFFFFFF
+    if p["reset_frame"] is not None:
+        reset_at = streams[0].index_of(info["starts"][p["reset_frame"]]) - 120
+
+    cfg = [
+        ("n", n), ("w", info["w"]), ("marker_hi", MARKER_DEFAULT >> 32), ("marker_lo", MARKER_DEFAULT & 0xFFFFFFFF),
+        ("thr_acq", p["thr_acq"]), ("thr_track", p["thr_track"]), ("thr_chan", p["thr_chan"]),
+        ("fly_max", p["fly_max"]), ("enable", p["enable"][0] | (p["enable"][1] << 1)),
+        ("weight_a", p["weights"][0]), ("weight_b", p["weights"][1]), ("slot", p["slot"]),
+        ("generation", p["generation"]), ("consumer_delay", p["consumer_delay"]),
+        ("consumer_jitter", p["consumer_jitter"]), ("reset_at", reset_at), ("trials", p["trials"]),
+        ("pause", p["pause"]),
+        ("records", len(records)), ("symbols", len(streams[0].sym)),
+    ]
+    with open(os.path.join(out_dir, "cfg.txt"), "w") as handle:
+        for key, value in cfg:
+            handle.write("%s %x\n" % (key, value))
+
+    # Expected records: kind, frame, checked, inverted, flywheel, slip known, slip, then N LLRs if checked
+    with open(os.path.join(out_dir, "expect.txt"), "w") as handle:
+        for record in records:
+            if record["loss"]:
+                handle.write("L %x 0 0 0 0 0\n" % record["frame"])
+                continue
+            checked = record["content"] is not None
+            slip = record["slip"]
+            fields = (record["frame"], int(checked), record["inverted"], record["flywheel"], int(slip is not None),
+                      (slip or 0) & 0xFFFF)
+            handle.write("F %x %x %x %x %x %x\n" % fields)
+            if checked:
+                handle.write(" ".join("%02x" % (v & 0x3F) for v in record["content"]) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--build", default="small", choices=sorted(BUILDS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--ebn0", type=float, help="override the case's Eb/N0 in dB")
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed + 7919)
+    params = case_params(args.case, rng)
+    if args.ebn0 is not None:
+        params["ebn0"] = args.ebn0
+    print("gen_frames: case %s build %s seed %d" % (args.case, args.build, args.seed), flush=True)
+    records, info = build(params, args.seed, args.out, BUILDS[args.build])
+    write_case(args.case, params, records, info, args.out, rng)
+    frames = sum(1 for r in records if not r["loss"])
+    print("gen_frames: %d symbols per channel, N = %d, %d frame and %d loss records written to %s"
+          % (info["length"], info["n"], frames, len(records) - frames, args.out), flush=True)
+
+
+if __name__ == "__main__":
+    main()

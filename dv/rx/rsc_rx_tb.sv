@@ -1,0 +1,544 @@
+// Receive path testbench
+
+module rsc_rx_tb
+  import rsc_pkg::*;
+#(
+    parameter int unsigned S = S_SMALL
+);
+
+  localparam int unsigned CLOCK_HALF = 5;
+  localparam int unsigned RESET_CYCLES = 8;
+  localparam int unsigned DRAIN_CYCLES = 4000;
+  localparam int unsigned CHECK_WINDOW = 4;
+  localparam int unsigned MAX_PRINT = 10;
+  localparam int unsigned NUM_CH = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic rst_n_q = 1'b0;
+
+  logic s_tvalid[NUM_CH];
+  logic s_tready[NUM_CH];
+  logic [SYM_W-1:0] s_tdata[NUM_CH];
+  logic [0:0] s_tuser[NUM_CH];
+  logic accepted[NUM_CH];
+
+  rsc_rx_cfg_if cfg ();
+  rsc_rx_sym_if sym ();
+  rsc_frame_if frame ();
+  rsc_llr_rd_if #(.S(S)) rd ();
+
+  // Design under test
+  rsc_ingress u_ingress (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_a_tvalid(s_tvalid[CH_A]),
+      .s_a_tready(s_tready[CH_A]),
+      .s_a_tdata (s_tdata[CH_A]),
+      .s_a_tuser (s_tuser[CH_A]),
+      .s_b_tvalid(s_tvalid[CH_B]),
+      .s_b_tready(s_tready[CH_B]),
+      .s_b_tdata (s_tdata[CH_B]),
+      .s_b_tuser (s_tuser[CH_B]),
+      .cfg       (cfg),
+      .sym       (sym)
+  );
+
+  rsc_frame_sync u_frame_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .sym  (sym),
+      .cfg  (cfg),
+      .frame(frame)
+  );
+
+  rsc_llr_store #(
+      .S(S)
+  ) u_llr_store (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .frame(frame),
+      .rd   (rd)
+  );
+
+  always #(CLOCK_HALF) clk = !clk;
+
+  // Test parameters
+  string out_dir;
+  string case_name;
+  int unsigned seed;
+  int unsigned p_n;
+  int unsigned p_w;
+  int unsigned p_delay;
+  int unsigned p_jitter;
+  int unsigned p_reset_at;
+  int unsigned p_trials;
+  int unsigned p_records;
+  int unsigned p_symbols;
+  int unsigned p_enable;
+  int unsigned p_pause;
+  bit paused;
+  int unsigned pause_checks;
+
+  // Source streams, idle cycles and symbols
+  int unsigned src_gap[NUM_CH][$];
+  logic [6:0] src_sym[NUM_CH][$];
+  int unsigned sent[NUM_CH];
+  bit source_done[NUM_CH];
+
+  // Expected records
+  bit exp_loss[$];
+  int unsigned exp_frame[$];
+  bit exp_checked[$];
+  bit exp_inverted[$];
+  bit exp_flywheel[$];
+  bit exp_slip_known[$];
+  int exp_slip[$];
+  llr_t exp_content[$][$];
+
+  // Results
+  int unsigned errors;
+  int unsigned received;
+  int unsigned last_record_cycle;
+  longint unsigned cycle;
+  int unsigned stall_cycles;
+  int unsigned first_cycle_checks;
+  bit resetting;
+  bit armed;
+  int unsigned straddle_cycles;
+  int unsigned ev_count[7];
+  int unsigned match_ptr;
+  bit matched[$];
+  bit loss_before[$];
+  int unsigned garbage;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MAX_PRINT) begin
+      $display("[%0t] ERROR: %s", $time, message);
+    end
+  endfunction
+
+  // Read the case files written by gen_frames.py
+  task automatic load_case();
+    int fd;
+    int code;
+    string key;
+    int unsigned value;
+    logic [31:0] marker_hi;
+    logic [31:0] marker_lo;
+    string kind;
+    int unsigned f;
+    int unsigned chk;
+    int unsigned inv;
+    int unsigned fly;
+    int unsigned known;
+    int unsigned slip;
+    int unsigned v;
+    llr_t content[$];
+
+    fd = $fopen({out_dir, "/cfg.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/cfg.txt", out_dir);
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%s %h\n", key, value);
+      if (code != 2) break;
+      case (key)
+        "n": p_n = value;
+        "w": p_w = value;
+        "marker_hi": marker_hi = value;
+        "marker_lo": marker_lo = value;
+        "thr_acq": cfg.thresh_acquire = SYNC_THRESH_W'(value);
+        "thr_track": cfg.thresh_track = SYNC_THRESH_W'(value);
+        "thr_chan": cfg.thresh_channel = SYNC_THRESH_W'(value);
+        "fly_max": cfg.flywheel_max = SYNC_MISS_W'(value);
+        "enable": p_enable = value;
+        "weight_a": cfg.ch_weight[CH_A] = WEIGHT_W'(value);
+        "weight_b": cfg.ch_weight[CH_B] = WEIGHT_W'(value);
+        "slot": cfg.rx_slot = SLOT_W'(value);
+        "generation": cfg.rx_generation = GEN_W'(value);
+        "consumer_delay": p_delay = value;
+        "consumer_jitter": p_jitter = value;
+        "reset_at": p_reset_at = value;
+        "trials": p_trials = value;
+        "records": p_records = value;
+        "symbols": p_symbols = value;
+        "pause": p_pause = value;
+        default: $fatal(1, "unknown key %s in cfg.txt", key);
+      endcase
+    end
+    $fclose(fd);
+    cfg.marker = {marker_hi, marker_lo};
+    cfg.ch_enable = NUM_CHANNELS'(p_enable);
+    cfg.rx_n = N_W'(p_n);
+    cfg.rx_w = W_W'(p_w);
+    if (p_w * S != p_n) $fatal(1, "frame length %0d is not a multiple of S = %0d", p_n, S);
+
+    for (int c = 0; c < NUM_CH; c++) begin
+      fd = $fopen({out_dir, c == CH_A ? "/chan_a.txt" : "/chan_b.txt"}, "r");
+      if (fd == 0) $fatal(1, "cannot open channel file in %s", out_dir);
+      while (!$feof(
+          fd
+      )) begin
+        code = $fscanf(fd, "%h %h\n", value, v);
+        if (code != 2) break;
+        src_gap[c].push_back(value);
+        src_sym[c].push_back(7'(v));
+      end
+      $fclose(fd);
+    end
+
+    fd = $fopen({out_dir, "/expect.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/expect.txt", out_dir);
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%s %h %h %h %h %h %h\n", kind, f, chk, inv, fly, known, slip);
+      if (code != 7) break;
+      content.delete();
+      if (kind == "F" && chk != 0) begin
+        for (int i = 0; i < p_n; i++) begin
+          code = $fscanf(fd, "%h", v);
+          content.push_back(llr_t'(v));
+        end
+      end
+      exp_loss.push_back(kind == "L");
+      exp_frame.push_back(f);
+      exp_checked.push_back(chk != 0);
+      exp_inverted.push_back(inv != 0);
+      exp_flywheel.push_back(fly != 0);
+      exp_slip_known.push_back(known != 0);
+      exp_slip.push_back(int'(signed'(16'(slip))));
+      exp_content.push_back(content);
+      matched.push_back(1'b0);
+      loss_before.push_back(1'b0);
+    end
+    $fclose(fd);
+    $display("rsc_rx_tb: S = %0d, N = %0d, W = %0d, %0d symbols per channel, %0d expected records",
+             S, p_n, p_w, src_sym[CH_A].size(), exp_loss.size());
+  endtask
+
+  // Sample every handshake at the clock edge
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      accepted[c] <= s_tvalid[c] && s_tready[c];
+    end
+    rst_n_q <= rst_n;
+  end
+
+  // Drive one channel: idle cycles, then hold the symbol until it is taken
+  task automatic run_source(int c);
+    @(negedge clk);
+    for (int i = 0; i < src_sym[c].size(); i++) begin
+      if (src_gap[c][i] != 0) begin
+        s_tvalid[c] = 1'b0;
+        s_tdata[c]  = 'x;
+        s_tuser[c]  = 'x;
+        repeat (src_gap[c][i]) @(negedge clk);
+      end
+      s_tvalid[c] = 1'b1;
+      s_tdata[c]  = src_sym[c][i][SYM_W-1:0];
+      s_tuser[c]  = src_sym[c][i][SYM_W];
+      do begin
+        @(negedge clk);
+      end while (!accepted[c]);
+      sent[c]++;
+    end
+    s_tvalid[c] = 1'b0;
+    source_done[c] = 1'b1;
+  endtask
+
+  // Compare one record of the design against the expected list
+  function automatic bit same_content(int unsigned idx, const ref llr_t got[$]);
+    if (!exp_checked[idx]) return 1'b0;
+    for (int i = 0; i < p_n; i++) begin
+      if (got[i] !== exp_content[idx][i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void check_record(frame_rec_t rec, const ref llr_t got[$]);
+    int unsigned idx;
+    logic signed [15:0] slip;
+    slip = rec.slip;
+    if (p_trials != 0) begin
+      // Find the frame among the next few expected ones
+      if (rec.loss) begin
+        if (match_ptr < loss_before.size()) loss_before[match_ptr] = 1'b1;
+        return;
+      end
+      for (int j = match_ptr; j < match_ptr + CHECK_WINDOW && j < exp_loss.size(); j++) begin
+        if (same_content(j, got) && (rec.inverted == exp_inverted[j])) begin
+          matched[j] = !rec.flywheel;
+          match_ptr  = j + 1;
+          return;
+        end
+      end
+      garbage++;
+      return;
+    end
+
+    // Records behind the last expected one come from the closing marker
+    idx = received;
+    if (idx >= exp_loss.size()) return;
+    if (rec.loss != exp_loss[idx]) begin
+      fail($sformatf(
+           "record %0d: loss %0d, expected %0d (frame %0d)",
+           idx,
+           rec.loss,
+           exp_loss[idx],
+           exp_frame[idx]
+           ));
+      return;
+    end
+    if (rec.slot != cfg.rx_slot || rec.generation != cfg.rx_generation) begin
+      fail($sformatf("record %0d: slot %0d generation %0d", idx, rec.slot, rec.generation));
+    end
+    if (rec.loss) return;
+    if (rec.inverted != exp_inverted[idx] || rec.flywheel != exp_flywheel[idx]) begin
+      fail($sformatf(
+           "frame %0d: inverted %0d flywheel %0d, expected %0d %0d",
+           exp_frame[idx],
+           rec.inverted,
+           rec.flywheel,
+           exp_inverted[idx],
+           exp_flywheel[idx]
+           ));
+    end
+    if (exp_slip_known[idx] && int'(slip) != exp_slip[idx]) begin
+      fail($sformatf("frame %0d: slip %0d, expected %0d", exp_frame[idx], slip, exp_slip[idx]));
+    end
+    if (exp_checked[idx]) begin
+      for (int i = 0; i < p_n; i++) begin
+        if (got[i] !== exp_content[idx][i]) begin
+          fail($sformatf(
+               "frame %0d symbol %0d: LLR %0d, expected %0d",
+               exp_frame[idx],
+               i,
+               got[i],
+               exp_content[idx][i]
+               ));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Decoder-side consumer: wait, read the whole head frame, release it
+  task automatic consume();
+    frame_rec_t rec;
+    llr_t got[$];
+    int unsigned wait_cycles;
+    logic signed [15:0] slip;
+    forever begin
+      @(negedge clk);
+      if (!rst_n || !rd.rec_valid) continue;
+      rec = rd.rec;
+      wait_cycles = p_delay + (p_jitter != 0 ? $urandom_range(p_jitter) : 0);
+      for (int i = 0; i < wait_cycles && rst_n; i++) @(negedge clk);
+      if (!rst_n) continue;
+      got.delete();
+      for (int i = 0; i < p_n; i++) got.push_back('0);
+      if (!rec.loss) begin
+        for (int j = 0; j <= p_w && rst_n; j++) begin
+          if (j > 0) begin
+            if (!rd.rd_valid) fail("read data not valid one clock after the request");
+            if (rd.rd_parity_err) fail($sformatf("parity error in bank %0d", rd.rd_err_bank));
+            for (int t = 0; t < S; t++) got[t*p_w+j-1] = rd.rd_llr[t];
+          end
+          rd.rd_en = (j < p_w);
+          rd.rd_offset = W_W'(j);
+          if (j < p_w) @(negedge clk);
+        end
+        rd.rd_en = 1'b0;
+      end
+      if (!rst_n) continue;
+      rd.rec_pop = 1'b1;
+      @(negedge clk);
+      rd.rec_pop = 1'b0;
+      if (!resetting && armed) begin
+        check_record(rec, got);
+        received++;
+        last_record_cycle = int'(cycle);
+        slip = rec.slip;
+        if (received % 100 == 0 || (p_trials == 0)) begin
+          $display("[%0t] record %0d: loss %0d inverted %0d flywheel %0d slip %0d", $time,
+                   received - 1, rec.loss, rec.inverted, rec.flywheel, slip);
+        end
+      end
+    end
+  endtask
+
+  // Reset in mid-stream once channel A has sent the given number of symbols
+  task automatic mid_reset();
+    wait (sent[CH_A] == p_reset_at);
+    @(negedge clk);
+    $display("[%0t] reset asserted after %0d symbols", $time, p_reset_at);
+    resetting = 1'b1;
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    resetting = 1'b0;
+    received = 0;
+    armed = 1'b1;
+  endtask
+
+  // Take the receive path down for a while: first the enable, then the slot
+  task automatic pauses();
+    for (int i = 0; i < 4; i++) begin
+      repeat ($urandom_range(1500, 500)) @(negedge clk);
+      if (i % 2 == 0) $display("[%0t] rx_enable low for 40 cycles", $time);
+      else $display("[%0t] rx_slot_valid low for 40 cycles", $time);
+      if (i % 2 == 0) cfg.rx_enable = 1'b0;
+      else cfg.rx_slot_valid = 1'b0;
+      paused = 1'b1;
+      repeat (40) @(negedge clk);
+      paused = 1'b0;
+      cfg.rx_enable = 1'b1;
+      cfg.rx_slot_valid = 1'b1;
+    end
+  endtask
+
+  // Check the reset rules of the stream ports
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && !rst_n_q && s_tvalid[CH_A]) begin
+      first_cycle_checks++;
+      if (!s_tready[CH_A]) fail("no transfer in the first cycle after reset");
+    end
+    if (rst_n && s_tvalid[CH_A] && !s_tready[CH_A]) stall_cycles++;
+    if (paused) begin
+      pause_checks++;
+      if (s_tready[CH_A] || s_tready[CH_B]) fail("symbol taken while the receive path is disabled");
+    end
+    if (rst_n && !frame.ready && u_frame_sync.u_writer.state == u_frame_sync.u_writer.WR_MARK)
+      straddle_cycles++;
+    ev_count[0] += int'(cfg.ev_frame);
+    ev_count[1] += int'(cfg.ev_flywheel);
+    ev_count[2] += int'(cfg.ev_slip);
+    ev_count[3] += int'(cfg.ev_loss);
+    ev_count[4] += int'(cfg.ev_inverted);
+    ev_count[5] += int'(cfg.ev_deskew);
+    ev_count[6] += int'(cfg.ev_overflow);
+  end
+
+  // Report the slip trials
+  function automatic int unsigned trial_result();
+    int unsigned good = 0;
+    for (int t = 0; t < p_trials; t++) begin
+      int unsigned k = 3 * t + 1;
+      if (matched[k-1] && matched[k+1] && !loss_before[k] && !loss_before[k+1]) good++;
+    end
+    return good;
+  endfunction
+
+  initial begin
+    int unsigned max_cycles;
+    int unsigned good;
+    if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "no +out=<dir>");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // Make the streams and expected records of this case
+    if ($value$plusargs("case=%s", case_name)) begin
+      string command;
+      command = $sformatf(
+          "python3 dv/rx/gen_frames.py --case %s --build %s --seed %0d --out %s",
+          case_name,
+          (S == S_LARGE) ? "large" : "small",
+          seed,
+          out_dir
+      );
+      $display("[%0t] %s", $time, command);
+      if ($system(command) != 0) begin
+        $display("FAIL: stream generation failed");
+        $fatal(1, "gen_frames.py failed");
+      end
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      s_tvalid[c] = 1'b0;
+      s_tdata[c] = '0;
+      s_tuser[c] = '0;
+      sent[c] = 0;
+      source_done[c] = 1'b0;
+    end
+    rd.rec_pop = 1'b0;
+    rd.rd_en = 1'b0;
+    rd.rd_offset = '0;
+    cfg.rx_enable = 1'b1;
+    cfg.rx_slot_valid = 1'b1;
+    errors = 0;
+    received = 0;
+    cycle = 0;
+    garbage = 0;
+    match_ptr = 0;
+    resetting = 1'b0;
+    straddle_cycles = 0;
+    paused = 1'b0;
+    pause_checks = 0;
+    p_pause = 0;
+    load_case();
+    armed = (p_reset_at == 32'hFFFF_FFFF);
+    max_cycles = p_symbols * 6 + (p_delay + p_jitter + p_n) * (exp_loss.size() + 4) + 100000;
+
+    fork
+      run_source(CH_A);
+      run_source(CH_B);
+      consume();
+      if (p_reset_at != 32'hFFFF_FFFF) mid_reset();
+      if (p_pause != 0) pauses();
+    join_none
+
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    $display("[%0t] reset released, streaming", $time);
+
+    // Run until every record is in, or the sources are drained
+    fork
+      begin
+        if (p_trials == 0) begin
+          wait (received >= exp_loss.size());
+          repeat (DRAIN_CYCLES) @(negedge clk);
+        end else begin
+          wait (source_done[CH_A] || source_done[CH_B]);
+          do @(negedge clk); while (cycle < 64'(last_record_cycle + DRAIN_CYCLES));
+        end
+      end
+      begin
+        repeat (max_cycles) @(negedge clk);
+        fail($sformatf(
+             "watchdog: %0d cycles, %0d of %0d records", max_cycles, received, exp_loss.size()));
+      end
+    join_any
+
+    $display(
+        "rsc_rx_tb: %0d records, events frame %0d flywheel %0d slip %0d loss %0d inverted %0d deskew %0d overflow %0d",
+        received, ev_count[0], ev_count[1], ev_count[2], ev_count[3], ev_count[4], ev_count[5],
+        ev_count[6]);
+    $display("rsc_rx_tb: %0d cycles, %0d source stall cycles, %0d first-cycle checks", cycle,
+             stall_cycles, first_cycle_checks);
+    $display("rsc_rx_tb: %0d cycles waiting for a buffer inside a marker", straddle_cycles);
+    if (first_cycle_checks == 0) fail("no transfer was offered in the first cycle after reset");
+    if (p_delay >= 1000 && ev_count[6] == 0) fail("the store never applied back-pressure");
+    if (p_jitter != 0 && straddle_cycles == 0) fail("no marker straddled a buffer swap");
+    if (p_pause != 0 && pause_checks == 0) fail("the receive path was never disabled");
+    if (p_trials != 0) begin
+      good = trial_result();
+      $display(
+          "sync_slip: relocked at the next marker in %0d of %0d trials (%0d.%02d %%), %0d unmatched frames",
+          good, p_trials, good * 100 / p_trials, (good * 10000 / p_trials) % 100, garbage);
+      if (good * 100 < p_trials * 99) fail("sync recovery below 99 %");
+    end else if (received < exp_loss.size() && errors == 0) begin
+      fail($sformatf("%0d of %0d records received", received, exp_loss.size()));
+    end
+    if (errors == 0) begin
+      $display("PASS rsc_rx_tb %s", out_dir);
+    end else begin
+      $display("FAIL rsc_rx_tb %s: %0d errors", out_dir, errors);
+      $fatal(1, "rsc_rx_tb failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+dv/rx/rsc_rx_tb.sv
