@@ -1,0 +1,1 @@
+dv/siso/rsc_siso_tb.sv
