@@ -112,6 +112,12 @@ The interleaver is ``pi(i) = (f1 i + f2 i^2) mod N``. The inner encoder starts i
 at step ``i`` is ``x[i] = v[pi(i)]``, and it emits the output bit ``z[i] = c[0]`` of the edge it follows. The inner code is
 left open at the end.
 
+The inner code must be a feedback-only code ``1/g(D)``, whose output is the bit shifted into its register (in the
+shift-register numbering, ``lab_c[q][j][0] = q & 1`` for every edge). A segment window starts in an unknown state, and it
+can only find the trellis path when the last ``nu`` outputs pin down the state. A code with another numerator leaves
+several start states equally likely for the whole window and cannot be decoded on this schedule, even without noise.
+The table commit does not check this rule.
+
 Frame
 ~~~~~
 
@@ -157,8 +163,9 @@ Let ``pm[q]`` be the stored metrics before the step and ``mu = min over q < M of
 
 On equal candidates the edge with the lower row index in the firmware's table wins. Because ``mu`` is the minimum of the
 metrics the step reads, it is computed beside the add and compare. After the first ``max(nu, 2)`` steps every stored
-metric lies in ``[0, 62 max(nu, 2)]``, which is at most 248, so the saturation at 255 no longer acts and the subtraction
-never changes a difference between two metrics.
+metric lies in ``[0, 62 max(nu, 2)]``, which is at most 248, so the saturation at 255 no longer acts on a surviving
+candidate and the subtraction never changes a difference between two metrics. A losing candidate can still saturate, and
+``delta`` is then taken from the saturated value.
 
 At the first step of a window the metrics are initialised before the step is applied. A window with a known start state
 uses ``pm[0] = 0`` and ``pm[q] = 255`` for every other state. A window with an unknown start uses ``pm[q] = 0`` for all
@@ -170,8 +177,8 @@ Register exchange
 Every state ``q`` keeps ``T = 32`` stages of hard decisions for the input bit and both code bits (``hm``, ``hc1``,
 ``hc0``) and ``T`` stages of reliabilities for up to two bits (``R1``, ``R0``). Stage 0 is the newest. The reliability
 bits are the input bit ``m`` for the inner code (held in ``R0``, ``R1`` unused) and ``y0``, ``y1`` for the outer code (in
-``R1`` and ``R0``). At the first step of a window every hard-decision stage is cleared to 0 and every reliability is set
-to 63 before the step is applied.
+``R1`` and ``R0``). The contents of the exchange at the first step of a window are left undefined, because a stage that
+holds a step from before the window is never delivered and never feeds a stage that is.
 
 The hard-decision bit that goes with a reliability bit is ``hm`` for the inner ``R0``, ``hc1`` for the outer ``R1`` and
 ``hc0`` for the outer ``R0``.
@@ -205,7 +212,7 @@ had on that bit (``a`` or ``b`` above)::
     ext  = clip(((soft - A) * scale + 8) >>> 4, -31, 31)
 
 ``scale`` is the slot's scale in sixteenths, 0 to 16. The hard decisions delivered with a step are ``hm``, ``hc1`` and
-``hc0`` of the same stage.
+``hc0`` of the same stage. The inner code has one reliability bit, so its second extrinsic output ``ext_b`` is always 0.
 
 End of a trellis
 ~~~~~~~~~~~~~~~~
@@ -215,6 +222,8 @@ step ``b`` is state 0 for the terminated outer code and the state with the small
 lowest index on a tie). The engine then delivers the remaining stages ``T - 2`` down to 0 of that same state, one per
 clock, over ``T - 1`` flush steps, so every step of the window is delivered. Stages that hold no step of the window (a
 window shorter than ``T``) are not delivered.
+
+A step that arrives before the flush is complete ends it. The decode schedule never does this.
 
 A window that ends before the trellis end is not flushed. Its last ``T - 1`` steps are never delivered, and the schedule
 below places them outside the engine's own positions.
@@ -315,4 +324,5 @@ Floating-point mode
 The reference model also runs in floating point for the loss figure. It keeps the schedule, the windows, the tie rule
 and the exchange rules above, and changes only the arithmetic: channel values are the received samples scaled by the
 same quantiser gain but neither rounded nor clipped, and metrics, reliabilities, soft outputs and extrinsics are real
-numbers without saturation, rounding or clipping. The scale is applied as a real factor.
+numbers without saturation, rounding or clipping. The scale is applied as a real factor. The value 10^5 stands for the
+"infinite" start metric of a known start state and for the initial reliability.

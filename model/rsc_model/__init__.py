@@ -1,0 +1,1 @@
+# roller-sccc reference model

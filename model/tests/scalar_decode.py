@@ -1,0 +1,65 @@
+# Scalar decode schedule for cross-checks
+
+import numpy as np
+
+import scalar_siso
+
+
+def kept_bits(slot):
+    """Return per step the kept indices (or None) of y0 and y1, and the number of kept bits."""
+    steps = slot.k + 4
+    index = 0
+    kept = []
+    for s in range(steps):
+        phase = 2 * (s % slot.period)
+        pair = []
+        for bit in (0, 1):
+            if (slot.mask >> (phase + bit)) & 1:
+                pair.append(index)
+                index += 1
+            else:
+                pair.append(None)
+        kept.append(pair)
+    return kept, index
+
+
+def decode(slot, outer, inner, chan, engines, iterations):
+    """Run a fixed number of iterations and return per iteration (E_i2o, E_o2i, decisions)."""
+    kept, n = kept_bits(slot)
+    w = n // engines
+    perm = [(slot.f1 * i + slot.f2 * i * i) % n for i in range(n)]
+    first_kept = [min(x for x in pair if x is not None) for pair in kept]
+    last_kept = [max(x for x in pair if x is not None) for pair in kept]
+    e_o2i = [0] * n
+    history = []
+    for iteration in range(iterations):
+        e_i2o = [None] * n
+        for t in range(engines):
+            first = max(t * w - 32, 0)
+            last = min(t * w + w + 31, n - 1)
+            positions = list(range(first, last + 1))
+            a = [0 if iteration == 0 else e_o2i[perm[i]] for i in positions]
+            b = [int(chan[i]) for i in positions]
+            for step, hm, hc1, hc0, ext_a, ext_b in scalar_siso.run_window(
+                    inner, "inner", slot.rule, slot.scale, a, b, first == 0, last == n - 1):
+                i = positions[step]
+                if t * w <= i < t * w + w:
+                    e_i2o[perm[i]] = ext_a
+        e_o2i = [None] * n
+        decisions = [None] * slot.k
+        for t in range(engines):
+            s_first = min(s for s in range(len(kept)) if first_kept[s] >= t * w - 64)
+            s_last = max(s for s in range(len(kept)) if last_kept[s] <= t * w + w + 63)
+            steps = list(range(s_first, s_last + 1))
+            a = [0 if kept[s][0] is None else e_i2o[kept[s][0]] for s in steps]
+            b = [0 if kept[s][1] is None else e_i2o[kept[s][1]] for s in steps]
+            for step, hm, hc1, hc0, ext_a, ext_b in scalar_siso.run_window(
+                    outer, "outer", slot.rule, slot.scale, a, b, s_first == 0, s_last == len(kept) - 1):
+                s = steps[step]
+                for index, value in zip(kept[s], (ext_a, ext_b)):
+                    if index is not None and t * w <= index < t * w + w:
+                        e_o2i[index] = value
+                if s < slot.k and t * w <= first_kept[s] < t * w + w:
+                    decisions[s] = hm
+        history.append((np.array(e_i2o), np.array(e_o2i), np.array(decisions)))
+    return history
