@@ -284,9 +284,8 @@ Test                 Case
 ===================  ====================================================================================
 
 A ``sync_slip`` trial passes when the frames before and after the damaged one are both received intact, the latter
-without the flywheel flag, and no loss is declared. The test runs at Eb/N0 = 2.5 dB at rate 1/2 with 6-bit symbols
-(``q_scale`` 8). This is a provisional operating point until the reference model publishes the Eb/N0 at which its BER
-is 1e-4. The test fails below 99 %.
+without the flywheel flag, and no loss is declared. The test runs at Eb/N0 = 2.02 dB at rate 1/2 with 6-bit symbols
+(``q_scale`` 8), the point at which the fixed-point model's BER is 1e-4 (``make model``). The test fails below 99 %.
 
 =======================================  ============================  ===========================
 Run                                      Seeds                         Result

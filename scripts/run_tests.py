@@ -128,7 +128,11 @@ class CompileCache:
         self.say(f"compiling {test.top} from {test.filelist} with S={BUILD_SIZES[self.build]}")
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                    "-j", str(self.jobs), "-Mdir", folder, "--top-module", test.top,
-                   f"-GS={BUILD_SIZES[self.build]}"]
+                   f"-GS={BUILD_SIZES[self.build]}",
+                   # Compile the generated C++ unoptimised and split: the large build's
+                   # exchange logic takes minutes per file at -Os and seconds at -O0
+                   "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+                   "--output-split", "5000", "--output-split-cfuncs", "500"]
         for path in sources:
             command += ["-f", path]
         code, seconds = run_logged(command, log, COMPILE_SECONDS)

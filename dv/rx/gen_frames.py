@@ -19,9 +19,9 @@ PREAMBLE = 200
 TAIL = 300
 RATE = 0.5
 
-# Operating point of the slip trials, taken as the Eb/N0 of BER 1e-4 at rate 1/2. It is provisional
-# until the reference model publishes its curve.
-SLIP_EBN0_DB = 2.5
+# Operating point of the slip trials: the Eb/N0 at which the fixed-point model's BER is 1e-4
+# (K = 2,048, rate 1/2, make model)
+SLIP_EBN0_DB = 2.02
 SLIP_TRIALS = 1000
 
 DEFAULTS = {
