@@ -1,0 +1,1 @@
+dv/dp/rsc_crc_tb.sv

@@ -1,0 +1,1 @@
+dv/dp/rsc_dp_tb.sv

@@ -1,0 +1,1 @@
+dv/dp/rsc_qpp_tb.sv

@@ -1,0 +1,151 @@
+// Decode datapath memory checks
+
+module rsc_decoder_chk
+  import rsc_pkg::*;
+#(
+    parameter int unsigned S = 8,
+    parameter int unsigned EXT_DEPTH = 1025,
+    parameter int unsigned DEC_DEPTH = 33,
+    localparam int unsigned LANE_W = (S > 1) ? $clog2(S) : 1,
+    localparam int unsigned WORD_W = EXT_OFF_W - 1,
+    localparam int unsigned DEC_ADDR_W = (DEC_DEPTH > 1) ? $clog2(DEC_DEPTH) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic job_start,
+    input logic outer_start,
+
+    // E_o2i: inner reads, outer writes
+    input logic [     S-1:0]                 in_o2i_req,
+    input logic [WORD_W-1:0]                 in_o2i_addr,
+    input logic                              in_o2i_lane,
+    input logic [     S-1:0]                 out_o2i_req,
+    input logic [     S-1:0][    WORD_W-1:0] out_o2i_addr,
+    input logic [     S-1:0][EXT_PAIR_W-1:0] out_o2i_wmask,
+
+    // E_i2o: outer reads, inner writes
+    input logic [     S-1:0]                 out_i2o_req,
+    input logic [WORD_W-1:0]                 out_i2o_addr,
+    input logic                              out_i2o_odd,
+    input logic [       1:0]                 out_i2o_count,
+    input logic [     S-1:0]                 in_i2o_req,
+    input logic [     S-1:0][    WORD_W-1:0] in_i2o_addr,
+    input logic [     S-1:0][EXT_PAIR_W-1:0] in_i2o_wmask,
+
+    // Decision memory
+    input logic                                  dec_buffer,
+    input logic [         S-1:0]                 dec_wr_req,
+    input logic [         S-1:0][DEC_ADDR_W-1:0] dec_wr_addr,
+    input logic                                  rd_req,
+    input logic                                  rd_both,
+    input logic                                  rd_buffer,
+    input logic [    LANE_W-1:0]                 rd_bank,
+    input logic [DEC_ADDR_W-1:0]                 rd_addr
+);
+
+  // One access per bank per clock
+  for (genvar b = 0; b < S; b++) begin : g_bank
+    a_o2i_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) !(in_o2i_req[b] && out_o2i_req[b]));
+
+    a_i2o_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) !(out_i2o_req[b] && in_i2o_req[b]));
+
+    a_dec_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(dec_wr_req[b] && rd_req && rd_bank == LANE_W'(b) && (rd_both || rd_buffer == dec_buffer)));
+  end
+
+  // Written-bit shadows, cleared when a job starts
+  bit o2i_written[S][EXT_DEPTH][2];
+  bit i2o_written[S][EXT_DEPTH][2];
+  bit dec_written[2][S][DEC_DEPTH];
+  bit dec_half_written[S][DEC_DEPTH];
+  logic read_unwritten;
+  logic two_writers;
+
+  always @(posedge clk) begin
+    read_unwritten = 1'b0;
+    two_writers = 1'b0;
+    if (!rst_n || job_start) begin
+      o2i_written = '{default: '{default: '{default: 1'b0}}};
+      i2o_written = '{default: '{default: '{default: 1'b0}}};
+      dec_written = '{default: '{default: '{default: 1'b0}}};
+      dec_half_written = '{default: '{default: 1'b0}};
+    end else begin
+      if (outer_start) begin
+        dec_half_written = '{default: '{default: 1'b0}};
+      end
+      for (int b = 0; b < S; b++) begin
+        // Reads of words this job has not written
+        if (in_o2i_req[b] && !o2i_written[b][in_o2i_addr][in_o2i_lane]) begin
+          read_unwritten = 1'b1;
+        end
+        if (out_i2o_req[b]) begin
+          if (!out_i2o_odd && !i2o_written[b][out_i2o_addr][0]) read_unwritten = 1'b1;
+          if ((out_i2o_odd || out_i2o_count == 2'd2) && !i2o_written[b][out_i2o_addr][1]) begin
+            read_unwritten = 1'b1;
+          end
+        end
+        if (rd_req && rd_bank == LANE_W'(b)) begin
+          if (!dec_written[rd_buffer][b][rd_addr]) read_unwritten = 1'b1;
+          if (rd_both && !dec_written[!rd_buffer][b][rd_addr]) read_unwritten = 1'b1;
+        end
+
+        // Record writes
+        for (int lane = 0; lane < 2; lane++) begin
+          if (out_o2i_req[b] && out_o2i_wmask[b][lane*LLR_W]) begin
+            o2i_written[b][out_o2i_addr[b]][lane] = 1'b1;
+          end
+          if (in_i2o_req[b] && in_i2o_wmask[b][lane*LLR_W]) begin
+            i2o_written[b][in_i2o_addr[b]][lane] = 1'b1;
+          end
+        end
+        if (dec_wr_req[b]) begin
+          if (dec_half_written[b][dec_wr_addr[b]]) two_writers = 1'b1;
+          dec_half_written[b][dec_wr_addr[b]] = 1'b1;
+          dec_written[dec_buffer][b][dec_wr_addr[b]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_unwritten_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_unwritten);
+
+  a_one_writer_per_word :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_writers);
+
+endmodule
+
+bind rsc_decoder rsc_decoder_chk #(
+    .S        (S),
+    .EXT_DEPTH(EXT_DEPTH),
+    .DEC_DEPTH(DEC_DEPTH)
+) u_decoder_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .job_start    (job.start),
+    .outer_start  (outer_start),
+    .in_o2i_req   (in_o2i_req),
+    .in_o2i_addr  (in_o2i_addr),
+    .in_o2i_lane  (u_inner.qpp_offset[0]),
+    .out_o2i_req  (out_o2i_req),
+    .out_o2i_addr (out_o2i_addr),
+    .out_o2i_wmask(out_o2i_wmask),
+    .out_i2o_req  (out_i2o_req),
+    .out_i2o_addr (out_i2o_addr),
+    .out_i2o_odd  (u_outer_reader.offset[0]),
+    .out_i2o_count(u_outer_reader.count),
+    .in_i2o_req   (in_i2o_req),
+    .in_i2o_addr  (in_i2o_addr),
+    .in_i2o_wmask (in_i2o_wmask),
+    .dec_buffer   (dec_buffer),
+    .dec_wr_req   (dec_wr_req),
+    .dec_wr_addr  (dec_wr_addr),
+    .rd_req       (rd_req),
+    .rd_both      (rd_both),
+    .rd_buffer    (rd_buffer),
+    .rd_bank      (rd_bank),
+    .rd_addr      (rd_addr)
+);

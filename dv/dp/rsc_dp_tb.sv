@@ -1,0 +1,535 @@
+// Decode datapath testbench
+
+module rsc_dp_tb;
+  import rsc_pkg::*;
+
+  parameter int unsigned S = 8;
+
+  localparam int unsigned MAX_N = N_MAX;
+  localparam int unsigned MEM_LATENCY = 40;
+  localparam int unsigned MAX_CYCLES = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  rsc_job_if job ();
+  rsc_llr_rd_if #(.S(S)) llr ();
+  rsc_axi_wr_if dma ();
+
+  rsc_decoder #(
+      .S(S)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (job),
+      .llr  (llr),
+      .dma  (dma)
+  );
+
+  // Test options
+  string dir;
+  int unsigned seed = 1;
+  int flip_iteration = 0;
+  int bus_error_beat = -1;
+  int abort_cycle = -1;
+  int jobs = 1;
+  string gen_args;
+  int errors = 0;
+
+  // Expected values from the model
+  slot_cfg_t cfg;
+  slot_derived_t der;
+  trellis_t outer_trellis;
+  trellis_t inner_trellis;
+  logic [ITER_W-1:0] max_iter;
+  logic [1:0] stop_mask;
+  int exp_iters;
+  int exp_status;
+  int exp_corrected;
+  int n;
+  int w;
+  int k;
+  llr_t chan[MAX_N];
+  int info_bits;
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors <= 20) begin
+      $display("FAIL: %s", text);
+    end
+  endtask
+
+  function automatic string file_name(input string leaf);
+    return {dir, "/", leaf};
+  endfunction
+
+  task automatic read_config();
+    int fd;
+    logic [127:0] value[$];
+    logic [127:0] item;
+    int index;
+    fd = $fopen(file_name("tb_cfg.txt"), "r");
+    if (fd == 0) begin
+      $display("FAIL: cannot open %s", file_name("tb_cfg.txt"));
+      $finish;
+    end
+    while ($fscanf(
+        fd, "%h", item
+    ) == 1) begin
+      value.push_back(item);
+    end
+    $fclose(fd);
+    if (value.size() != 20 + 5 * S + CRC_COLS) begin
+      $display("FAIL: tb_cfg.txt has %0d values, the build has S = %0d", value.size(), S);
+      $finish;
+    end
+    cfg = '0;
+    der = '0;
+    cfg.k = K_W'(value[0]);
+    cfg.punct_period = 4'(value[1]);
+    cfg.punct_mask = 16'(value[2]);
+    cfg.crc_len = crc_len_e'(value[3]);
+    cfg.crc_poly = 32'(value[4]);
+    cfg.scale = SCALE_W'(value[5]);
+    cfg.rule = rel_rule_e'(value[6]);
+    der.valid = 1'b1;
+    der.s_divides_n = 1'b1;
+    der.n = N_W'(value[7]);
+    der.w = W_W'(value[8]);
+    der.qpp_off_pi = W_W'(value[9]);
+    der.qpp_off_delta = W_W'(value[10]);
+    der.qpp_bank_dd = BANK_W'(value[11]);
+    der.qpp_off_dd = W_W'(value[12]);
+    max_iter = ITER_W'(value[13]);
+    stop_mask = 2'(value[14]);
+    outer_trellis = trellis_t'(value[15]);
+    inner_trellis = trellis_t'(value[16]);
+    exp_iters = int'(value[17]);
+    exp_status = int'(value[18]);
+    exp_corrected = int'(value[19]);
+    index = 20;
+    for (int t = 0; t < S; t++) der.qpp_bank_pi[t] = BANK_W'(value[index+t]);
+    index += S;
+    for (int t = 0; t < S; t++) der.qpp_bank_delta[t] = BANK_W'(value[index+t]);
+    index += S;
+    for (int t = 0; t < S; t++) der.rd_step[t] = STEP_W'(value[index+t]);
+    index += S;
+    for (int t = 0; t < S; t++) der.rd_phase[t] = 4'(value[index+t]);
+    index += S;
+    for (int t = 0; t < S; t++) der.own_step[t] = STEP_W'(value[index+t]);
+    index += S;
+    for (int c = 0; c < CRC_COLS; c++) der.crc_cols[c] = CRC_MAX_W'(value[index+c]);
+    n = int'(der.n);
+    w = int'(der.w);
+    k = int'(cfg.k);
+    case (cfg.crc_len)
+      CRC_16:  info_bits = k - 16;
+      CRC_24:  info_bits = k - 24;
+      CRC_32:  info_bits = k - 32;
+      default: info_bits = k;
+    endcase
+  endtask
+
+  task automatic read_values(input string leaf, output int values[$]);
+    int fd;
+    int item;
+    values = {};
+    fd = $fopen(file_name(leaf), "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", file_name(leaf)));
+      return;
+    end
+    while ($fscanf(
+        fd, "%d", item
+    ) == 1) begin
+      values.push_back(item);
+    end
+    $fclose(fd);
+  endtask
+
+  // Frame store with one clock of read latency
+  logic flip_frame;
+
+  always_ff @(posedge clk) begin
+    llr.rd_valid <= llr.rd_en;
+    llr.rd_parity_err <= 1'b0;
+    llr.rd_err_bank <= '0;
+    if (llr.rd_en) begin
+      for (int b = 0; b < S; b++) begin
+        llr.rd_llr[b] <= chan[b*w+int'(llr.rd_offset)];
+      end
+    end
+  end
+
+  assign llr.rec_valid = 1'b1;
+  assign llr.rec = '0;
+
+  // AXI write sink with latency
+  typedef struct {
+    longint unsigned addr;
+    int len;
+  } burst_t;
+
+  burst_t bursts[$];
+  longint unsigned resp_due[$];
+  logic [1:0] resp_code[$];
+  logic [63:0] memory[longint unsigned];
+  int beat_index = 0;
+  int beats_total = 0;
+  int outstanding = 0;
+  longint unsigned cycle = 0;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    dma.req_ready <= ($urandom_range(3) != 0);
+    dma.data_ready <= ($urandom_range(3) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dma.req_valid && dma.req_ready) begin
+      burst_t item;
+      item.addr = dma.req_addr;
+      item.len  = int'(dma.req_len) + 1;
+      if ((dma.req_addr & 64'hfff) + 64'(item.len * 8) > 64'h1000) begin
+        fail($sformatf("burst at %h of %0d beats crosses 4 KB", dma.req_addr, item.len));
+      end
+      bursts.push_back(item);
+      outstanding++;
+      if (outstanding > 2) begin
+        fail("more than two bursts outstanding");
+      end
+    end
+    if (rst_n && dma.data_valid && dma.data_ready) begin
+      if (bursts.size() == 0) begin
+        fail("write data without a burst");
+      end else begin
+        longint unsigned word;
+        word = (bursts[0].addr >> 3) + longint'(beat_index);
+        if (dma.data_strb == 8'hff) begin
+          memory[word] = dma.data;
+        end else if (dma.data_strb != 8'h00) begin
+          fail("partial write strobe");
+        end
+        if (dma.data_last != (beat_index == bursts[0].len - 1)) begin
+          fail("wlast at the wrong beat");
+        end
+        beats_total++;
+        if (beat_index == bursts[0].len - 1) begin
+          beat_index = 0;
+          void'(bursts.pop_front());
+          resp_due.push_back(cycle + MEM_LATENCY);
+          resp_code.push_back(
+              (bus_error_beat >= 0 && beats_total > bus_error_beat) ?
+                              AXI_RESP_SLVERR : AXI_RESP_OKAY);
+          if (bus_error_beat >= 0 && beats_total > bus_error_beat) begin
+            bus_error_beat = -1;
+          end
+        end else begin
+          beat_index++;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dma.rsp_valid <= 1'b0;
+    dma.rsp_err   <= 1'b0;
+    dma.rsp_resp  <= AXI_RESP_OKAY;
+    if (resp_due.size() != 0 && resp_due[0] <= cycle) begin
+      dma.rsp_valid <= 1'b1;
+      dma.rsp_err   <= resp_code[0] != AXI_RESP_OKAY;
+      dma.rsp_resp  <= axi_resp_e'(resp_code[0]);
+      void'(resp_due.pop_front());
+      void'(resp_code.pop_front());
+      outstanding--;
+    end
+  end
+
+  // Shadow the extrinsic and decision writes
+  int sh_i2o[MAX_N];
+  bit wr_i2o[MAX_N];
+  int sh_o2i[MAX_N];
+  bit wr_o2i[MAX_N];
+  logic [63:0] sh_dec[S][256];
+  bit wr_dec[S][256];
+
+  function automatic int ext_value(input logic [5:0] value);
+    return int'($signed(value));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < S; b++) begin
+        if (dut.i2o_req[b] && dut.i2o_we[b]) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            if (dut.i2o_wmask[b][lane*LLR_W]) begin
+              int index;
+              index = b * w + 2 * int'(dut.i2o_addr[b]) + lane;
+              if (wr_i2o[index]) fail($sformatf("E_i2o[%0d] written twice in one half", index));
+              sh_i2o[index] = ext_value(dut.i2o_wdata[b][lane*LLR_W+:LLR_W]);
+              wr_i2o[index] = 1'b1;
+            end
+          end
+        end
+        if (dut.o2i_req[b] && dut.o2i_we[b]) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            if (dut.o2i_wmask[b][lane*LLR_W]) begin
+              int index;
+              index = b * w + 2 * int'(dut.o2i_addr[b]) + lane;
+              if (wr_o2i[index]) fail($sformatf("E_o2i[%0d] written twice in one half", index));
+              sh_o2i[index] = ext_value(dut.o2i_wdata[b][lane*LLR_W+:LLR_W]);
+              wr_o2i[index] = 1'b1;
+            end
+          end
+        end
+        if (dut.dec_wr_req[b]) begin
+          sh_dec[b][dut.dec_wr_addr[b]] = dut.dec_wr_data[b];
+          wr_dec[b][dut.dec_wr_addr[b]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Compare each finished half with the model
+  int halves_checked = 0;
+
+  task automatic check_array(input string leaf, input int shadow[MAX_N], input bit written[MAX_N]);
+    int expected[$];
+    int bad;
+    read_values(leaf, expected);
+    if (expected.size() != n) begin
+      fail($sformatf("%s has %0d values, N is %0d", leaf, expected.size(), n));
+      return;
+    end
+    bad = 0;
+    for (int i = 0; i < n; i++) begin
+      if (!written[i]) begin
+        bad++;
+        if (bad <= 5) fail($sformatf("%s index %0d never written", leaf, i));
+      end else if (shadow[i] != expected[i]) begin
+        bad++;
+        if (bad <= 5)
+          fail($sformatf("%s index %0d is %0d, model %0d", leaf, i, shadow[i], expected[i]));
+      end
+    end
+    halves_checked++;
+    $display("[%0t] %s: %0d values, %0d mismatches", $time, leaf, n, bad);
+  endtask
+
+  task automatic check_decisions(input int iteration);
+    int expected[$];
+    int bad;
+    string leaf;
+    leaf = $sformatf("dec_%0d.txt", iteration);
+    read_values(leaf, expected);
+    if (expected.size() != k) begin
+      fail($sformatf("%s has %0d values, K is %0d", leaf, expected.size(), k));
+      return;
+    end
+    bad = 0;
+    for (int b = 0; b < S; b++) begin
+      int first;
+      int next;
+      first = (int'(der.own_step[b]) < k) ? int'(der.own_step[b]) : k;
+      next  = (b == S - 1) ? k : ((int'(der.own_step[b+1]) < k) ? int'(der.own_step[b+1]) : k);
+      for (int i = first; i < next; i++) begin
+        int word;
+        int position;
+        word = (i - first) / 64;
+        position = (i - first) % 64;
+        if (!wr_dec[b][word] || sh_dec[b][word][position] !== expected[i][0]) begin
+          bad++;
+          if (bad <= 5) fail($sformatf("%s bit %0d (bank %0d) differs", leaf, i, b));
+        end
+      end
+    end
+    $display("[%0t] %s: %0d decisions, %0d mismatches", $time, leaf, k, bad);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.inner_start) begin
+        wr_i2o = '{default: 1'b0};
+      end
+      if (dut.outer_start) begin
+        wr_o2i = '{default: 1'b0};
+        foreach (wr_dec[b]) wr_dec[b] = '{default: 1'b0};
+      end
+      if (dut.inner_done) begin
+        int iteration;
+        iteration = int'(dut.u_iter_ctrl.iteration);
+        if (iteration <= exp_iters) begin
+          check_array($sformatf("e_i2o_%0d.txt", iteration), sh_i2o, wr_i2o);
+        end
+      end
+      if (dut.pass_start) begin
+        int iteration;
+        iteration = int'(dut.u_iter_ctrl.pass_iteration);
+        if (iteration <= exp_iters) begin
+          check_array($sformatf("e_o2i_%0d.txt", iteration), sh_o2i, wr_o2i);
+          check_decisions(iteration);
+        end
+      end
+    end
+  end
+
+  // Flip one stored E_o2i bit once the inner half of the chosen iteration starts
+  always @(posedge clk) begin
+    if (rst_n && flip_iteration > 0 && dut.inner_start && dut.u_iter_ctrl.iteration == flip_iteration)
+        begin
+      $display("[%0t] flipping a bit of E_o2i bank 0 word 0", $time);
+      dut.u_e_o2i.g_bank[0].u_ram.flip_bit(0, 0);
+      flip_iteration = 0;
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > MAX_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // Run one job
+  initial begin
+    int words[$];
+    int fd;
+    longint unsigned start_cycle;
+    logic [63:0] item;
+    logic [63:0] expected_words[$];
+    int status_expected;
+    longint unsigned out_addr;
+
+    if (!$value$plusargs("out=%s", dir)) begin
+      $display("FAIL: no +out= folder");
+      $finish;
+    end
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("flip_iter=%d", flip_iteration));
+    void'($value$plusargs("bus_error_beat=%d", bus_error_beat));
+    void'($value$plusargs("abort_cycle=%d", abort_cycle));
+    void'($value$plusargs("jobs=%d", jobs));
+    void'($urandom(seed));
+
+    // Make the model vectors of this case
+    if ($value$plusargs("gen=%s", gen_args)) begin
+      string command;
+      command = $sformatf(
+          "python3 dv/dp/dp_vectors.py --build %s --seed %0d --out %s",
+          (S == S_LARGE) ? "large" : "small",
+          seed,
+          dir
+      );
+      foreach (gen_args[i]) begin
+        if (gen_args[i] == ",") gen_args[i] = " ";
+      end
+      command = {command, " ", gen_args, " > ", dir, "/gen.log 2>&1"};
+      $display("[%0t] %s", $time, command);
+      if ($system(command) != 0) begin
+        $display("FAIL: vector generation failed");
+        $finish;
+      end
+    end
+
+    read_config();
+    read_values("chan.txt", words);
+    if (words.size() != n) begin
+      $display("FAIL: chan.txt has %0d values, N is %0d", words.size(), n);
+      $finish;
+    end
+    foreach (words[i]) chan[i] = llr_t'(words[i]);
+    $display("[%0t] K %0d N %0d W %0d S %0d, max_iter %0d, stop mask %0d", $time, k, n, w, S,
+             max_iter, stop_mask);
+
+    // Configure the job
+    out_addr = 64'h1000 - 64'h40;
+    job.start = 1'b0;
+    job.stop = 1'b0;
+    job.slot = '0;
+    job.slot_cfg = cfg;
+    job.slot_der = der;
+    job.trellis_outer = outer_trellis;
+    job.trellis_inner = inner_trellis;
+    job.max_iter = max_iter;
+    job.stop_mask = stop_mask;
+    job.out_addr = out_addr;
+    job.in_addr = '0;
+    job.frame = '0;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Run the job, again on the same frame when asked, so the second job must not see the first
+    for (int run = 0; run < jobs; run++) begin
+      memory.delete();
+      expected_words = {};
+      start_cycle = cycle;
+      job.start <= 1'b1;
+      @(posedge clk);
+      job.start <= 1'b0;
+      fork
+        begin
+          if (abort_cycle >= 0 && run == 0) begin
+            repeat (abort_cycle) @(posedge clk);
+            $display("[%0t] abort request", $time);
+            job.stop <= 1'b1;
+          end
+        end
+      join_none
+      while (!job.done) @(posedge clk);
+      job.stop <= 1'b0;
+      $display("[%0t] done after %0d cycles: status %0d iterations %0d corrected %0d", $time,
+               cycle - start_cycle, job.done_status, job.done_iters, job.done_corrected);
+
+      // Compare the outcome
+      status_expected = exp_status;
+      if (run == 0 && $test$plusargs("expect_parity")) status_expected = ST_PARITY;
+      if (run == 0 && $test$plusargs("expect_bus_err")) status_expected = ST_BUS_ERR;
+      if (run == 0 && $test$plusargs("expect_aborted")) status_expected = ST_ABORTED;
+      if (int'(job.done_status) != status_expected) begin
+        fail($sformatf("status %0d, expected %0d", job.done_status, status_expected));
+      end
+      if (status_expected == exp_status) begin
+        if (int'(job.done_iters) != exp_iters) begin
+          fail($sformatf("iterations %0d, model %0d", job.done_iters, exp_iters));
+        end
+        if (int'(job.done_corrected) != exp_corrected) begin
+          fail($sformatf("corrected bits %0d, model %0d", job.done_corrected, exp_corrected));
+        end
+        fd = $fopen(file_name("out_words.txt"), "r");
+        while ($fscanf(fd, "%h", item) == 1) expected_words.push_back(item);
+        $fclose(fd);
+        foreach (expected_words[i]) begin
+          longint unsigned address;
+          address = (out_addr >> 3) + longint'(i);
+          if (!memory.exists(address)) begin
+            fail($sformatf("output word %0d not written", i));
+          end else if (memory[address] !== expected_words[i]) begin
+            fail($sformatf("output word %0d is %h, model %h", i, memory[address], expected_words[i]
+                 ));
+          end
+        end
+        if (memory.exists((out_addr >> 3) + longint'(expected_words.size()))) begin
+          fail("a word past the output was written");
+        end
+        $display("[%0t] %0d output words compared", $time, expected_words.size());
+      end else if (status_expected == ST_PARITY && job.done_err_mem != MEM_EXT_O2I) begin
+        fail($sformatf("parity error names memory %0d", job.done_err_mem));
+      end
+      if (outstanding != 0) fail("writes outstanding at done");
+    end
+
+    repeat (50) @(posedge clk);
+    if (errors == 0) begin
+      $display("PASS: %0d halves checked", halves_checked);
+    end else begin
+      $display("FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,38 @@
+// Outer gearbox FIFO checks
+
+module rsc_outer_gearbox_chk #(
+    parameter  int unsigned DEPTH   = 16,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               start,
+    input logic               kill,
+    input logic [COUNT_W-1:0] count,
+    input logic [        1:0] push_count,
+    input logic [        1:0] pop
+);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || start || kill)
+      32'(count) + 32'(push_count) - 32'(pop) <= DEPTH);
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n || start || kill) 32'(pop) <= 32'(count));
+
+  a_push_count :
+  assert property (@(posedge clk) disable iff (!rst_n) push_count != 2'd3);
+
+endmodule
+
+bind rsc_outer_gearbox rsc_outer_gearbox_chk #(
+    .DEPTH(DEPTH)
+) u_outer_gearbox_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .kill      (kill),
+    .count     (count),
+    .push_count(push_count),
+    .pop       (pop)
+);

@@ -1,0 +1,527 @@
+// Decode datapath
+
+module rsc_decoder
+  import rsc_pkg::*;
+#(
+    parameter int unsigned S = 8
+) (
+    input logic                clk,
+    input logic                rst_n,
+          rsc_job_if.unit      job,
+          rsc_llr_rd_if.reader llr,
+          rsc_axi_wr_if.client dma
+);
+
+  localparam int unsigned LANE_W = (S > 1) ? $clog2(S) : 1;
+  localparam int unsigned W_MAX = N_MAX / S;
+  localparam int unsigned EXT_DEPTH = (W_MAX + 1) / 2;
+  localparam int unsigned DEC_DEPTH = (W_MAX + DEC_WORD_W - 1) / DEC_WORD_W;
+  localparam int unsigned DEC_ADDR_W = (DEC_DEPTH > 1) ? $clog2(DEC_DEPTH) : 1;
+  localparam int unsigned WORD_W = EXT_OFF_W - 1;
+  localparam int unsigned SHIFT_W = 5;
+
+  // The engines read their configuration up to six clocks after a step
+  localparam int unsigned QUIET_CLOCKS = 8;
+  localparam int unsigned QUIET_W = $clog2(QUIET_CLOCKS + 1);
+
+  slot_derived_t der;
+  slot_cfg_t cfg;
+
+  assign der = job.slot_der;
+  assign cfg = job.slot_cfg;
+
+  // Iteration control
+  siso_mode_e mode;
+  logic [HALF_ID_W-1:0] half_id;
+  logic first_iter;
+  logic inner_start;
+  logic outer_start;
+  logic kill;
+  logic feed_stop;
+  logic feed_kill;
+  logic engines_quiet;
+  logic inner_done;
+  logic [N_W-1:0] inner_corrected;
+  logic [S-1:0] outer_lane_done;
+  logic dec_buffer;
+  logic signed [SHIFT_W-1:0] inner_shift;
+  logic [W_W-1:0] inner_offset;
+  logic signed [SHIFT_W-1:0] outer_shift;
+  logic [W_W-1:0] outer_offset;
+  logic pass_start;
+  logic pass_compare;
+  logic pass_busy;
+  logic pass_done;
+  logic pass_crc;
+  logic pass_changed;
+  logic pass_bus_err;
+  axi_resp_e pass_bus_resp;
+  logic [AXI_ADDR_W-1:0] pass_bus_addr;
+  logic parity_err;
+  mem_id_e parity_mem;
+  logic [AXI_ADDR_W-1:0] parity_addr;
+  mem_id_e ctrl_err_mem;
+  logic [AXI_ADDR_W-1:0] ctrl_err_addr;
+
+  rsc_iter_ctrl #(
+      .S(S)
+  ) u_iter_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_start      (job.start),
+      .job_stop       (job.stop),
+      .max_iter       (job.max_iter),
+      .stop_mask      (job.stop_mask),
+      .crc_len        (cfg.crc_len),
+      .w              (der.w),
+      .job_done       (job.done),
+      .job_status     (job.done_status),
+      .job_iters      (job.done_iters),
+      .job_corrected  (job.done_corrected),
+      .job_err_mem    (ctrl_err_mem),
+      .job_err_addr   (ctrl_err_addr),
+      .inner_shift    (inner_shift),
+      .inner_offset   (inner_offset),
+      .outer_shift    (outer_shift),
+      .outer_offset   (outer_offset),
+      .mode           (mode),
+      .half_id        (half_id),
+      .first_iter     (first_iter),
+      .inner_start    (inner_start),
+      .outer_start    (outer_start),
+      .kill           (kill),
+      .feed_stop      (feed_stop),
+      .engines_quiet  (engines_quiet),
+      .inner_done     (inner_done),
+      .inner_corrected(inner_corrected),
+      .outer_lane_done(outer_lane_done),
+      .dec_buffer     (dec_buffer),
+      .pass_start     (pass_start),
+      .pass_compare   (pass_compare),
+      .pass_busy      (pass_busy),
+      .pass_done      (pass_done),
+      .pass_crc       (pass_crc),
+      .pass_changed   (pass_changed),
+      .pass_bus_err   (pass_bus_err),
+      .parity_err     (parity_err),
+      .parity_mem     (parity_mem),
+      .parity_addr    (parity_addr)
+  );
+
+  assign feed_kill = kill || feed_stop;
+
+  // Error details, a bus error names the burst address
+  assign job.done_err_mem = ctrl_err_mem;
+  assign job.done_err_resp = pass_bus_resp;
+  assign job.done_err_addr = (job.done_status == ST_BUS_ERR) ? pass_bus_addr : ctrl_err_addr;
+
+  // Extrinsic arrays
+  logic [S-1:0] o2i_req;
+  logic [S-1:0] o2i_we;
+  logic [S-1:0][WORD_W-1:0] o2i_addr;
+  logic [S-1:0][EXT_PAIR_W-1:0] o2i_wdata;
+  logic [S-1:0][EXT_PAIR_W-1:0] o2i_wmask;
+  logic [S-1:0][EXT_PAIR_W-1:0] o2i_rdata;
+  logic [S-1:0][1:0] o2i_parity_err;
+  logic [S-1:0] i2o_req;
+  logic [S-1:0] i2o_we;
+  logic [S-1:0][WORD_W-1:0] i2o_addr;
+  logic [S-1:0][EXT_PAIR_W-1:0] i2o_wdata;
+  logic [S-1:0][EXT_PAIR_W-1:0] i2o_wmask;
+  logic [S-1:0][EXT_PAIR_W-1:0] i2o_rdata;
+  logic [S-1:0][1:0] i2o_parity_err;
+
+  rsc_ext_mem #(
+      .S    (S),
+      .DEPTH(EXT_DEPTH)
+  ) u_e_o2i (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (o2i_req),
+      .we        (o2i_we),
+      .addr      (o2i_addr),
+      .wdata     (o2i_wdata),
+      .wmask     (o2i_wmask),
+      .rdata     (o2i_rdata),
+      .parity_err(o2i_parity_err)
+  );
+
+  rsc_ext_mem #(
+      .S    (S),
+      .DEPTH(EXT_DEPTH)
+  ) u_e_i2o (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (i2o_req),
+      .we        (i2o_we),
+      .addr      (i2o_addr),
+      .wdata     (i2o_wdata),
+      .wmask     (i2o_wmask),
+      .rdata     (i2o_rdata),
+      .parity_err(i2o_parity_err)
+  );
+
+  // Inner half
+  logic [S-1:0] in_o2i_req;
+  logic [WORD_W-1:0] in_o2i_addr;
+  logic [S-1:0] in_i2o_req;
+  logic [S-1:0][WORD_W-1:0] in_i2o_addr;
+  logic [S-1:0][EXT_PAIR_W-1:0] in_i2o_wdata;
+  logic [S-1:0][EXT_PAIR_W-1:0] in_i2o_wmask;
+  logic [S-1:0] llr_parity_err;
+  logic [S-1:0] in_valid;
+  logic [S-1:0] in_first;
+  logic [S-1:0] in_known;
+  logic [S-1:0] in_last;
+  logic [S-1:0] in_flush;
+  llr_t [S-1:0] in_a;
+  llr_t [S-1:0] in_b;
+  logic [S-1:0][SISO_TAG_W-1:0] in_tag;
+  logic [S-1:0] res_valid;
+  logic [S-1:0][SISO_TAG_W-1:0] res_tag;
+  logic [S-1:0] res_hard_m;
+  logic [S-1:0] res_hard_c0;
+  llr_t [S-1:0] res_ext_a;
+  llr_t [S-1:0] res_ext_b;
+  logic in_parity_err;
+  mem_id_e in_parity_mem;
+  logic [AXI_ADDR_W-1:0] in_parity_addr;
+
+  always_comb begin
+    for (int b = 0; b < S; b++) begin
+      llr_parity_err[b] = llr.rd_parity_err && llr.rd_err_bank == BANK_W'(b);
+    end
+  end
+
+  rsc_inner_sched #(
+      .S(S)
+  ) u_inner (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (inner_start),
+      .kill          (feed_kill),
+      .first_iter    (first_iter),
+      .half_id       (half_id),
+      .der           (der),
+      .start_shift   (inner_shift),
+      .start_offset  (inner_offset),
+      .done          (inner_done),
+      .corrected     (inner_corrected),
+      .llr_req       (llr.rd_en),
+      .llr_offset    (llr.rd_offset),
+      .llr_data      (llr.rd_llr[S-1:0]),
+      .llr_parity_err(llr_parity_err),
+      .o2i_req       (in_o2i_req),
+      .o2i_addr      (in_o2i_addr),
+      .o2i_rdata     (o2i_rdata),
+      .o2i_parity_err(o2i_parity_err),
+      .i2o_req       (in_i2o_req),
+      .i2o_addr      (in_i2o_addr),
+      .i2o_wdata     (in_i2o_wdata),
+      .i2o_wmask     (in_i2o_wmask),
+      .step_valid    (in_valid),
+      .step_first    (in_first),
+      .step_known    (in_known),
+      .step_last     (in_last),
+      .step_flush    (in_flush),
+      .step_a        (in_a),
+      .step_b        (in_b),
+      .step_tag      (in_tag),
+      .res_valid     (res_valid),
+      .res_tag       (res_tag),
+      .res_hard      (res_hard_c0),
+      .res_ext       (res_ext_a),
+      .parity_err    (in_parity_err),
+      .parity_mem    (in_parity_mem),
+      .parity_addr   (in_parity_addr)
+  );
+
+  // Outer half reader
+  logic [S-1:0] lane_ready;
+  logic [S-1:0] out_i2o_req;
+  logic [WORD_W-1:0] out_i2o_addr;
+  logic [S-1:0][1:0] reserve;
+  logic [S-1:0][1:0] push_count;
+  llr_t [S-1:0] push_value0;
+  llr_t [S-1:0] push_value1;
+  logic push_owned;
+  logic push_final0;
+  logic push_final1;
+  logic data_done;
+  logic rd_parity_err;
+  mem_id_e rd_parity_mem;
+  logic [AXI_ADDR_W-1:0] rd_parity_addr;
+
+  rsc_outer_reader #(
+      .S(S)
+  ) u_outer_reader (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (outer_start),
+      .kill          (feed_kill),
+      .w             (der.w),
+      .start_shift   (outer_shift),
+      .start_offset  (outer_offset),
+      .lane_ready    (lane_ready),
+      .i2o_req       (out_i2o_req),
+      .i2o_addr      (out_i2o_addr),
+      .i2o_rdata     (i2o_rdata),
+      .i2o_parity_err(i2o_parity_err),
+      .reserve       (reserve),
+      .push_count    (push_count),
+      .push_value0   (push_value0),
+      .push_value1   (push_value1),
+      .push_owned    (push_owned),
+      .push_final0   (push_final0),
+      .push_final1   (push_final1),
+      .data_done     (data_done),
+      .parity_err    (rd_parity_err),
+      .parity_mem    (rd_parity_mem),
+      .parity_addr   (rd_parity_addr)
+  );
+
+  // Lane gearboxes and engines
+  logic [S-1:0] out_o2i_req;
+  logic [S-1:0][WORD_W-1:0] out_o2i_addr;
+  logic [S-1:0][EXT_PAIR_W-1:0] out_o2i_wdata;
+  logic [S-1:0][EXT_PAIR_W-1:0] out_o2i_wmask;
+  logic [S-1:0] dec_wr_req;
+  logic [S-1:0][DEC_ADDR_W-1:0] dec_wr_addr;
+  logic [S-1:0][DEC_WORD_W-1:0] dec_wr_data;
+
+  for (genvar t = 0; t < S; t++) begin : g_lane
+    logic gear_valid;
+    logic gear_first;
+    logic gear_known;
+    logic gear_last;
+    logic gear_flush;
+    llr_t gear_a;
+    llr_t gear_b;
+    logic [SISO_TAG_W-1:0] gear_tag;
+    logic unused_reserve;
+
+    rsc_siso_if siso ();
+
+    rsc_outer_gearbox u_gearbox (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .start       (outer_start),
+        .kill        (feed_kill),
+        .half_id     (half_id),
+        .k           (cfg.k),
+        .punct_period(cfg.punct_period),
+        .punct_mask  (cfg.punct_mask),
+        .rd_step     (der.rd_step[t]),
+        .rd_phase    (der.rd_phase[t]),
+        .ready       (lane_ready[t]),
+        .push_count  (push_count[t]),
+        .push_value0 (push_value0[t]),
+        .push_value1 (push_value1[t]),
+        .push_owned  (push_owned),
+        .push_final0 (push_final0),
+        .push_final1 (push_final1),
+        .data_done   (data_done),
+        .step_valid  (gear_valid),
+        .step_first  (gear_first),
+        .step_known  (gear_known),
+        .step_last   (gear_last),
+        .step_flush  (gear_flush),
+        .step_a      (gear_a),
+        .step_b      (gear_b),
+        .step_tag    (gear_tag)
+    );
+
+    assign unused_reserve = ^reserve[t];
+
+    // Feed the engine from the half in progress, step flags only with a step
+    assign siso.mode = mode;
+    assign siso.rule = cfg.rule;
+    assign siso.scale = cfg.scale;
+    assign siso.trellis = (mode == MODE_OUTER) ? job.trellis_outer : job.trellis_inner;
+    assign siso.in_valid = (mode == MODE_OUTER) ? gear_valid : in_valid[t];
+    assign siso.in_first = siso.in_valid && ((mode == MODE_OUTER) ? gear_first : in_first[t]);
+    assign siso.in_known_start = siso.in_valid && ((mode == MODE_OUTER) ? gear_known : in_known[t]);
+    assign siso.in_last = siso.in_valid && ((mode == MODE_OUTER) ? gear_last : in_last[t]);
+    assign siso.in_flush = (mode == MODE_OUTER) ? gear_flush : in_flush[t];
+    assign siso.in_llr_a = (mode == MODE_OUTER) ? gear_a : in_a[t];
+    assign siso.in_llr_b = (mode == MODE_OUTER) ? gear_b : in_b[t];
+    assign siso.in_tag = (mode == MODE_OUTER) ? gear_tag : in_tag[t];
+
+    assign lane_busy[t] = siso.in_valid || siso.in_flush;
+
+    rsc_siso_engine u_engine (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .siso (siso)
+    );
+
+    assign res_valid[t]   = siso.out_valid;
+    assign res_tag[t]     = siso.out_tag;
+    assign res_hard_m[t]  = siso.out_hard_m;
+    assign res_hard_c0[t] = siso.out_hard_c[0];
+    assign res_ext_a[t]   = siso.out_ext_a;
+    assign res_ext_b[t]   = siso.out_ext_b;
+
+    logic unused_hard_c1;
+    assign unused_hard_c1 = siso.out_hard_c[1];
+
+    rsc_out_gearbox #(
+        .DEC_DEPTH(DEC_DEPTH)
+    ) u_out_gearbox (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .start     (outer_start),
+        .kill      (kill),
+        .half_id   (half_id),
+        .done      (outer_lane_done[t]),
+        .res_valid (res_valid[t]),
+        .res_tag   (res_tag[t]),
+        .res_ext_a (res_ext_a[t]),
+        .res_ext_b (res_ext_b[t]),
+        .res_hard_m(res_hard_m[t]),
+        .o2i_req   (out_o2i_req[t]),
+        .o2i_addr  (out_o2i_addr[t]),
+        .o2i_wdata (out_o2i_wdata[t]),
+        .o2i_wmask (out_o2i_wmask[t]),
+        .dec_req   (dec_wr_req[t]),
+        .dec_addr  (dec_wr_addr[t]),
+        .dec_wdata (dec_wr_data[t])
+    );
+  end
+
+  // Count clocks without a step or flush on any engine
+  logic [S-1:0] lane_busy;
+  logic [QUIET_W-1:0] quiet_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_count <= '0;
+    end else if (|lane_busy) begin
+      quiet_count <= '0;
+    end else if (!engines_quiet) begin
+      quiet_count <= quiet_count + 1'b1;
+    end
+  end
+
+  assign engines_quiet = quiet_count == QUIET_W'(QUIET_CLOCKS);
+
+  // Join the ports of each array, a half only reads or only writes it
+  always_comb begin
+    for (int b = 0; b < S; b++) begin
+      o2i_req[b]   = in_o2i_req[b] || out_o2i_req[b];
+      o2i_we[b]    = out_o2i_req[b];
+      o2i_addr[b]  = out_o2i_req[b] ? out_o2i_addr[b] : in_o2i_addr;
+      o2i_wdata[b] = out_o2i_wdata[b];
+      o2i_wmask[b] = out_o2i_wmask[b];
+      i2o_req[b]   = out_i2o_req[b] || in_i2o_req[b];
+      i2o_we[b]    = in_i2o_req[b];
+      i2o_addr[b]  = in_i2o_req[b] ? in_i2o_addr[b] : out_i2o_addr;
+      i2o_wdata[b] = in_i2o_wdata[b];
+      i2o_wmask[b] = in_i2o_wmask[b];
+    end
+  end
+
+  // Decision memory
+  logic rd_req;
+  logic rd_both;
+  logic rd_buffer;
+  logic [LANE_W-1:0] rd_bank;
+  logic [DEC_ADDR_W-1:0] rd_addr;
+  logic [DEC_WORD_W-1:0] rd_data;
+  logic [DEC_WORD_W-1:0] rd_data_other;
+  logic rd_dec_parity_err;
+  logic rd_dec_parity_err_other;
+
+  rsc_dec_mem #(
+      .S    (S),
+      .DEPTH(DEC_DEPTH)
+  ) u_dec_mem (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr_buffer          (dec_buffer),
+      .wr_req             (dec_wr_req),
+      .wr_addr            (dec_wr_addr),
+      .wr_data            (dec_wr_data),
+      .rd_req             (rd_req),
+      .rd_both            (rd_both),
+      .rd_buffer          (rd_buffer),
+      .rd_bank            (rd_bank),
+      .rd_addr            (rd_addr),
+      .rd_data            (rd_data),
+      .rd_data_other      (rd_data_other),
+      .rd_parity_err      (rd_dec_parity_err),
+      .rd_parity_err_other(rd_dec_parity_err_other)
+  );
+
+  // Packer, CRC and DMA
+  logic pk_parity_err;
+  logic [AXI_ADDR_W-1:0] pk_parity_addr;
+
+  rsc_out_packer #(
+      .S        (S),
+      .DEC_DEPTH(DEC_DEPTH)
+  ) u_packer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (pass_start),
+      .kill               (kill),
+      .compare            (pass_compare),
+      .buffer             (dec_buffer),
+      .k                  (cfg.k),
+      .crc_len            (cfg.crc_len),
+      .own_step           (der.own_step),
+      .crc_cols           (der.crc_cols),
+      .out_addr           (job.out_addr),
+      .busy               (pass_busy),
+      .done               (pass_done),
+      .crc_pass           (pass_crc),
+      .changed            (pass_changed),
+      .bus_err            (pass_bus_err),
+      .bus_resp           (pass_bus_resp),
+      .bus_addr           (pass_bus_addr),
+      .rd_req             (rd_req),
+      .rd_both            (rd_both),
+      .rd_buffer          (rd_buffer),
+      .rd_bank            (rd_bank),
+      .rd_addr            (rd_addr),
+      .rd_data            (rd_data),
+      .rd_data_other      (rd_data_other),
+      .rd_parity_err      (rd_dec_parity_err),
+      .rd_parity_err_other(rd_dec_parity_err_other),
+      .wr_req_valid       (dma.req_valid),
+      .wr_req_ready       (dma.req_ready),
+      .wr_req_addr        (dma.req_addr),
+      .wr_req_len         (dma.req_len),
+      .wr_data_valid      (dma.data_valid),
+      .wr_data_ready      (dma.data_ready),
+      .wr_data            (dma.data),
+      .wr_data_strb       (dma.data_strb),
+      .wr_data_last       (dma.data_last),
+      .wr_rsp_valid       (dma.rsp_valid),
+      .wr_rsp_err         (dma.rsp_err),
+      .wr_rsp_resp        (dma.rsp_resp),
+      .parity_err         (pk_parity_err),
+      .parity_addr        (pk_parity_addr)
+  );
+
+  // Report the first parity error of a clock
+  always_comb begin
+    parity_err  = in_parity_err || rd_parity_err || pk_parity_err;
+    parity_mem  = MEM_DECISION;
+    parity_addr = pk_parity_addr;
+    if (rd_parity_err) begin
+      parity_mem  = rd_parity_mem;
+      parity_addr = rd_parity_addr;
+    end
+    if (in_parity_err) begin
+      parity_mem  = in_parity_mem;
+      parity_addr = in_parity_addr;
+    end
+  end
+
+  // Fields the datapath does not use
+  logic unused_job;
+  assign unused_job = ^{job.slot, job.in_addr, job.frame, llr.rec_valid, llr.rec, llr.rd_valid,
+                        cfg, der};
+
+endmodule

@@ -1,0 +1,408 @@
+// Inner half schedule
+
+module rsc_inner_sched
+  import rsc_pkg::*;
+#(
+    parameter int unsigned S = 8,
+    localparam int unsigned LANE_W = (S > 1) ? $clog2(S) : 1,
+    localparam int unsigned WORD_W = EXT_OFF_W - 1,
+    localparam int unsigned SHIFT_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Half control
+    input  logic                          start,
+    input  logic                          kill,
+    input  logic                          first_iter,
+    input  logic          [HALF_ID_W-1:0] half_id,
+    input  slot_derived_t                 der,
+    input  logic signed   [  SHIFT_W-1:0] start_shift,
+    input  logic          [      W_W-1:0] start_offset,
+    output logic                          done,
+    output logic          [      N_W-1:0] corrected,
+
+    // Channel LLR store
+    output logic           llr_req,
+    output logic [W_W-1:0] llr_offset,
+    input  llr_t [  S-1:0] llr_data,
+    input  logic [  S-1:0] llr_parity_err,
+
+    // Prior reads from E_o2i
+    output logic [     S-1:0]                 o2i_req,
+    output logic [WORD_W-1:0]                 o2i_addr,
+    input  logic [     S-1:0][EXT_PAIR_W-1:0] o2i_rdata,
+    input  logic [     S-1:0][           1:0] o2i_parity_err,
+
+    // Extrinsic writes to E_i2o
+    output logic [S-1:0]                 i2o_req,
+    output logic [S-1:0][    WORD_W-1:0] i2o_addr,
+    output logic [S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
+    output logic [S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
+
+    // Engine steps
+    output logic [S-1:0]                 step_valid,
+    output logic [S-1:0]                 step_first,
+    output logic [S-1:0]                 step_known,
+    output logic [S-1:0]                 step_last,
+    output logic [S-1:0]                 step_flush,
+    output llr_t [S-1:0]                 step_a,
+    output llr_t [S-1:0]                 step_b,
+    output logic [S-1:0][SISO_TAG_W-1:0] step_tag,
+
+    // Engine results
+    input logic [S-1:0]                 res_valid,
+    input logic [S-1:0][SISO_TAG_W-1:0] res_tag,
+    input logic [S-1:0]                 res_hard,
+    input llr_t [S-1:0]                 res_ext,
+
+    // Parity errors
+    output logic                     parity_err,
+    output mem_id_e                  parity_mem,
+    output logic    [AXI_ADDR_W-1:0] parity_addr
+);
+
+  localparam int unsigned WARMUP = TB_DEPTH;
+  localparam int unsigned SWEEP_W = W_W + 1;
+  localparam int unsigned FLUSH_W = $clog2(TB_DEPTH);
+
+  // Sweep position, j = offset + shift * W
+  logic run;
+  logic [SWEEP_W-1:0] count;
+  logic [SWEEP_W-1:0] count_end;
+  logic signed [SHIFT_W-1:0] shift;
+  logic [W_W-1:0] offset;
+  logic [S-1:0] started;
+  logic last_pos;
+  logic [S-1:0][LANE_W-1:0] qpp_bank;
+  logic [W_W-1:0] qpp_offset;
+  logic qpp_active;
+
+  logic [S-1:0] lane_valid;
+  logic [S-1:0] lane_first_pos;
+  logic [S-1:0] lane_end_pos;
+  logic owned;
+  logic final_pos;
+
+  assign count_end = SWEEP_W'(der.w) + SWEEP_W'(2 * WARMUP - 1);
+  assign last_pos  = count == count_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run     <= 1'b0;
+      count   <= '0;
+      shift   <= '0;
+      offset  <= '0;
+      started <= '0;
+    end else if (kill) begin
+      run <= 1'b0;
+    end else if (start) begin
+      run     <= 1'b1;
+      count   <= '0;
+      shift   <= start_shift;
+      offset  <= start_offset;
+      started <= '0;
+    end else if (run) begin
+      count <= count + 1'b1;
+      if (last_pos) begin
+        run <= 1'b0;
+      end
+      if (offset == der.w - 1'b1) begin
+        offset <= '0;
+        shift  <= shift + 1'b1;
+      end else begin
+        offset <= offset + 1'b1;
+      end
+      started <= started | lane_valid;
+    end
+  end
+
+  // Interleaver addresses of the current position
+  rsc_qpp_gen #(
+      .S(S)
+  ) u_qpp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .load            (start),
+      .advance         (run),
+      .w               (der.w),
+      .start_bank_pi   (der.qpp_bank_pi),
+      .start_off_pi    (der.qpp_off_pi),
+      .start_bank_delta(der.qpp_bank_delta),
+      .start_off_delta (der.qpp_off_delta),
+      .bank_dd         (der.qpp_bank_dd),
+      .off_dd          (der.qpp_off_dd),
+      .active          (qpp_active),
+      .bank            (qpp_bank),
+      .offset          (qpp_offset)
+  );
+
+  // Lane position inside the trellis
+  assign owned     = shift == '0;
+  assign final_pos = owned && offset == der.w - 1'b1;
+
+  always_comb begin
+    for (int t = 0; t < S; t++) begin
+      logic signed [SHIFT_W:0] segment;
+      segment           = (SHIFT_W + 1)'(t) + (SHIFT_W + 1)'(shift);
+      lane_valid[t]     = run && segment >= 0 && segment < (SHIFT_W + 1)'(S);
+      lane_first_pos[t] = segment == 0 && offset == '0;
+      lane_end_pos[t]   = segment == (SHIFT_W + 1)'(S - 1) && offset == der.w - 1'b1;
+    end
+  end
+
+  // Issue channel and prior reads
+  assign llr_req    = run;
+  assign llr_offset = offset;
+  assign o2i_addr   = WORD_W'(qpp_offset >> 1);
+
+  always_comb begin
+    for (int b = 0; b < S; b++) begin
+      o2i_req[b] = 1'b0;
+      for (int t = 0; t < S; t++) begin
+        if (lane_valid[t] && !first_iter && qpp_bank[t] == LANE_W'(b)) begin
+          o2i_req[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hold step flags for the read latency
+  logic [S-1:0] s1_valid;
+  logic [S-1:0] s1_first;
+  logic [S-1:0] s1_known;
+  logic [S-1:0] s1_last;
+  logic s1_owned;
+  logic s1_final;
+  logic s1_zero_prior;
+  logic [LANE_W-1:0] s1_shift;
+  logic [S-1:0][LANE_W-1:0] s1_bank;
+  logic [W_W-1:0] s1_qpp_offset;
+  logic [W_W-1:0] s1_offset;
+  logic [S-1:0] s1_o2i_req;
+  logic s1_llr_req;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid   <= '0;
+      s1_o2i_req <= '0;
+      s1_llr_req <= 1'b0;
+    end else begin
+      s1_valid   <= kill ? '0 : lane_valid;
+      s1_o2i_req <= kill ? '0 : o2i_req;
+      s1_llr_req <= run && !kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_first      <= lane_valid & ~started;
+    s1_known      <= lane_valid & ~started & lane_first_pos;
+    s1_last       <= lane_valid & lane_end_pos;
+    s1_owned      <= owned;
+    s1_final      <= final_pos;
+    s1_zero_prior <= first_iter;
+    s1_shift      <= LANE_W'(shift);
+    s1_bank       <= qpp_bank;
+    s1_qpp_offset <= qpp_offset;
+    s1_offset     <= offset;
+  end
+
+  // Route channel values by segment and priors through the crossbar
+  llr_t [S-1:0] lane_chan;
+  llr_t [S-1:0] lane_prior;
+
+  always_comb begin
+    for (int t = 0; t < S; t++) begin
+      logic [LANE_W-1:0] source;
+      source       = LANE_W'(t) + s1_shift;
+      lane_chan[t] = llr_data[source];
+    end
+  end
+
+  rsc_prior_xbar #(
+      .S(S)
+  ) u_xbar (
+      .zero (s1_zero_prior),
+      .lane (s1_qpp_offset[0]),
+      .bank (s1_bank),
+      .rdata(o2i_rdata),
+      .prior(lane_prior)
+  );
+
+  // Present one step per lane to the engines
+  logic [S-1:0][FLUSH_W-1:0] flush_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_valid <= '0;
+      flush_left <= '0;
+    end else begin
+      step_valid <= kill ? '0 : s1_valid;
+      for (int t = 0; t < S; t++) begin
+        if (kill) begin
+          flush_left[t] <= '0;
+        end else if (step_valid[t] && step_last[t]) begin
+          flush_left[t] <= FLUSH_W'(TB_DEPTH - 1);
+        end else if (flush_left[t] != '0) begin
+          flush_left[t] <= flush_left[t] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // The trellis end is followed by flush clocks without a step
+  always_comb begin
+    for (int t = 0; t < S; t++) begin
+      step_flush[t] = flush_left[t] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    step_first <= s1_first;
+    step_known <= s1_known;
+    step_last  <= s1_last;
+    for (int t = 0; t < S; t++) begin
+      inner_tag_t tag;
+      tag            = '0;
+      tag.half_id    = half_id;
+      tag.owned      = s1_owned;
+      tag.final_step = s1_final;
+      tag.chan_hard  = lane_chan[t][LLR_W-1];
+      tag.bank       = BANK_W'(s1_bank[t]);
+      tag.offset     = EXT_OFF_W'(s1_qpp_offset);
+      step_a[t]   <= lane_prior[t];
+      step_b[t]   <= lane_chan[t];
+      step_tag[t] <= tag;
+    end
+  end
+
+  // Check parity of every word read
+  logic [S-1:0] llr_bad;
+  logic [S-1:0] o2i_bad;
+
+  always_comb begin
+    for (int b = 0; b < S; b++) begin
+      llr_bad[b] = s1_llr_req && llr_parity_err[b];
+      o2i_bad[b] = s1_o2i_req[b] && o2i_parity_err[b][s1_qpp_offset[0]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_err <= 1'b0;
+    end else begin
+      parity_err <= |{llr_bad, o2i_bad};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    parity_mem  <= MEM_FRAME;
+    parity_addr <= '0;
+    for (int b = S - 1; b >= 0; b--) begin
+      if (o2i_bad[b]) begin
+        parity_mem  <= MEM_EXT_O2I;
+        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s1_qpp_offset >> 1);
+      end
+    end
+    for (int b = S - 1; b >= 0; b--) begin
+      if (llr_bad[b]) begin
+        parity_mem  <= MEM_FRAME;
+        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s1_offset);
+      end
+    end
+  end
+
+  // Take engine results of this half
+  logic running;
+  logic [S-1:0] out_valid;
+  logic [S-1:0] out_mismatch;
+  logic [S-1:0] out_final;
+  logic [S-1:0] lane_done;
+  inner_tag_t [S-1:0] out_tag;
+  llr_t [S-1:0] out_ext;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else if (kill || done) begin
+      running <= 1'b0;
+    end else if (start) begin
+      running <= 1'b1;
+    end
+  end
+
+  inner_tag_t [S-1:0] res_fields;
+
+  assign res_fields = res_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= '0;
+    end else begin
+      for (int t = 0; t < S; t++) begin
+        out_valid[t] <= running && !kill && res_valid[t] && res_fields[t].half_id == half_id &&
+            res_fields[t].owned;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < S; t++) begin
+      out_tag[t]      <= res_fields[t];
+      out_ext[t]      <= res_ext[t];
+      out_mismatch[t] <= res_hard[t] != res_fields[t].chan_hard;
+    end
+  end
+
+  // Write owned extrinsics to the bank named in the tag
+  always_comb begin
+    for (int b = 0; b < S; b++) begin
+      i2o_req[b]   = 1'b0;
+      i2o_addr[b]  = '0;
+      i2o_wdata[b] = '0;
+      i2o_wmask[b] = '0;
+      for (int t = 0; t < S; t++) begin
+        if (out_valid[t] && out_tag[t].bank == BANK_W'(b)) begin
+          i2o_req[b] = 1'b1;
+          i2o_addr[b] = WORD_W'(out_tag[t].offset >> 1);
+          i2o_wdata[b] = {out_ext[t], out_ext[t]};
+          i2o_wmask[b] = out_tag[t].offset[0] ? {{LLR_W{1'b1}}, {LLR_W{1'b0}}} :
+              {{LLR_W{1'b0}}, {LLR_W{1'b1}}};
+        end
+      end
+    end
+  end
+
+  // Count corrected bits and wait for every lane's last owned result
+  logic [$clog2(S+1)-1:0] mismatches;
+
+  always_comb begin
+    mismatches = '0;
+    for (int t = 0; t < S; t++) begin
+      mismatches   = mismatches + ($clog2(S + 1))'(out_valid[t] && out_mismatch[t]);
+      out_final[t] = out_valid[t] && out_tag[t].final_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected <= '0;
+      lane_done <= '0;
+      done      <= 1'b0;
+    end else begin
+      done <= running && !kill && !done && &(lane_done | out_final);
+      if (start) begin
+        corrected <= '0;
+        lane_done <= '0;
+      end else begin
+        corrected <= corrected + N_W'(mismatches);
+        lane_done <= lane_done | out_final;
+      end
+    end
+  end
+
+  // Only the offsets and banks of the current position are used from the derived values
+  logic unused_der;
+  assign unused_der = ^{der, qpp_active};
+
+endmodule
