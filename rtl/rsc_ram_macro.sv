@@ -112,7 +112,11 @@ module rsc_ram_macro #(
   logic [      PAD_W-1:0] tail_dout;
 
   // Split the address into macro row and word
-  assign row       = ROW_W'(addr >> CELL_ADDR_W);
+  if (ADDR_W > CELL_ADDR_W) begin : g_row_addr
+    assign row = ROW_W'(addr >> CELL_ADDR_W);
+  end else begin : g_one_row
+    assign row = '0;
+  end
   assign cell_addr = CELL_ADDR_W'(addr);
   assign wdata_pad = PAD_W'(wdata);
   assign wmask_pad = PAD_W'(wmask);
