@@ -77,8 +77,8 @@ synth:
 	@echo "synth: yosys, build $(BUILD), top $(TOP), log $(OUT)/synth/$(BUILD)/yosys.log"
 	SYNTH_TOP=$(TOP) SYNTH_PARAMS="$(TOP_PARAMS)" \
 		SYNTH_FILELIST=rtl/rsc_$(BUILD).f SYNTH_OUT=$(OUT)/synth/$(BUILD) \
-		PLATFORM_DIR=$(PLATFORM_DIR) yosys -l $(OUT)/synth/$(BUILD)/yosys.log -c syn/synth.tcl \
-		> /dev/null
+		PLATFORM_DIR=$(PLATFORM_DIR) FLOW_HOME=$(FLOW_HOME) yosys -l $(OUT)/synth/$(BUILD)/yosys.log \
+		-c syn/synth.tcl | grep --line-buffered -E "^[0-9]+\. Executing"
 	@grep -A60 "Printing statistics" $(OUT)/synth/$(BUILD)/yosys.log | grep -E "cells|Chip area" | tail -3
 	@echo "synth: OpenSTA at the slow corner, report $(OUT)/synth/$(BUILD)/timing.rpt"
 	SYNTH_TOP=$(TOP) SYNTH_OUT=$(OUT)/synth/$(BUILD) PLATFORM_DIR=$(PLATFORM_DIR) \

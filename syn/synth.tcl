@@ -25,8 +25,16 @@ hierarchy -check -top $top
 synth -top $top -flatten
 
 # Map flops and logic to the slow corner cells
+# The flow's ABC script buffers high-fanout nets, without which the timing report before placement
+# is dominated by unbuffered selects and resets.
 dfflibmap -liberty $stdcell_lib -dont_use sg13g2_dfrbp_2
-abc -liberty $stdcell_lib -D $clock_period_ps
+set constr_path $out/abc.constr
+set constr [open $constr_path w]
+puts $constr "set_driving_cell sg13g2_buf_4"
+puts $constr "set_load 6.0"
+close $constr
+abc -script $::env(FLOW_HOME)/scripts/abc_speed.script -liberty $stdcell_lib \
+  -dont_use sg13g2_dfrbp_2 -constr $constr_path -D $clock_period_ps
 opt_clean -purge
 
 # Tie constants and split buses for the netlist
