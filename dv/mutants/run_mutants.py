@@ -139,7 +139,8 @@ def main():
             if row["test"] not in builds:
                 results[row["id"]] = ("error", f"test {row['test']} is not registered")
                 continue
-            build = "large" if "large" in builds[row["test"]] else builds[row["test"]][0]
+            # Prefer the small build, which compiles in a fraction of the time
+            build = "small" if "small" in builds[row["test"]] else builds[row["test"]][0]
             futures[pool.submit(run_mutant, row, out, build, jobs)] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]

@@ -1,0 +1,121 @@
+Design review
+=============
+
+The microarchitecture was reviewed before any RTL was written, by reviewers who had no part in it and worked concrete
+cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the cycle
+and timing budgets. A second review of the plan added cases 11 to 15. Every case below was shown to fail on the plan as
+it stood, and the fix is now part of the design. The last column names the test or run that covers the case.
+
+The reviewers also checked these points and found them sound: the metric bound (stored metrics at most 248, candidates
+at most 310 in a 9-bit add), the common interleaver offset of the S lanes, including offsets outside the segment and
+K = 64 on the large build, the two extrinsic arrays at the hand-over between halves, the 72-symbol synchronizer delay for
+slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and crossbar paths against the 15.6 ns clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 34 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With a tail of ``nu`` steps, S must divide N = 2(K + nu). At K = 8,192 and rate 1/2 that held on the large build
+       only for a 16-state outer code, and K = 6,144 at rate 2/3 failed for every code.
+     - high
+     - The tail is always 4 steps, so N = 2(K + 4) and K = 8,192 at rate 1/2 is legal on both builds with any outer
+       code. S dividing N stays a descriptor check (DESC_ERR), and the Interface specification lists the legal sizes.
+     - ``dp_k8192_r12`` (4-state outer code, both builds), ``ctrl_jobs`` and ``top_desc_err`` (S not dividing N)
+   * - 2
+     - A descriptor was checked at fetch and its slot latched at dispatch, with the frame captured earlier still. A slot
+       commit in between let a job decode with another N, or one that S no longer divides.
+     - high
+     - The check and the slot latch happen in the same clock. Frame records carry the slot and its commit generation,
+       and a DECODE whose slot or generation differs from its frame's completes DESC_ERR and releases the frame.
+     - ``top_desc_err_gen``, ``ctrl_jobs`` (slot latch)
+   * - 3
+     - Edge tables had no active copy. Rewriting the inner table during a job mixed old and new labels, and an encode
+       completed OK with a corrupt frame.
+     - high
+     - Edge tables have shadow and active copies. A table commit takes effect only when no job is in flight.
+     - ``top_table_commit``, ``regfile_trellis``
+   * - 4
+     - With jobs overlapping and completions in order, a failing job behind a long one waited thousands of cycles for its
+       completion, past the 256-cycle bound.
+     - high
+     - Jobs run one at a time and the end-of-job pass runs at 64 bits per clock. The budget carries about 300 clocks a
+       job and still meets the throughput targets.
+     - ``ctrl_errors`` (bound measured for every stop cause), ``top_abort``, ``top_bus_err_data``, ``top_parity``,
+       ``top_throughput_large``, ``top_throughput_small``
+   * - 5
+     - A full completion ring had no head register, so completions could overwrite unreaped entries, and an error
+       response to a completion write halted the rings without bound and without an entry.
+     - medium
+     - CQ_HEAD register, and no fetch without a free entry. An error response to a completion write is the one case
+       without a completion: the job goes to the error log, the interrupt is raised and the rings halt until firmware
+       clears the halt, after which the same entry is written again before any later one.
+     - ``top_cq_full``, ``ctrl_jobs`` (CQ full), ``top_bus_err_cpl``, ``ctrl_errors`` (completion write)
+   * - 6
+     - The stability check of iteration 1 compared against a decision buffer the job never wrote. Power-up contents
+       failed parity, or two identical frames in a row stopped after one iteration.
+     - high
+     - Iteration 1 counts as changed and the compare starts at iteration 2. No SRAM word is read before the current job
+       or frame wrote it.
+     - ``top_first_job_stable``, ``dp_stop_stable``, the written-before-read checkers of the RAM arrays
+   * - 7
+     - Decision words shared by two engines at segment edges were written by two masked writes, each with its own parity
+       bit, so the stored parity was wrong on almost every job.
+     - high
+     - Every engine writes whole words into its own decision bank from word 0, and the output packer realigns the
+       segments.
+     - ``dp_k8192_r12``, ``dp_k64_r12`` (parity checked), the one-writer assertion on the decision memory
+   * - 8
+     - A table exported with the newest bit at the MSB failed the convention check, so every job on it completed
+       DESC_ERR.
+     - medium
+     - The table commit renumbers any valid state graph into shift-register order (see case 15).
+     - ``regfile_trellis``, ``siso_codes`` (both numberings)
+   * - 9
+     - With odd W the outer reader's bit pairs span two words, and at a bank crossing two lanes read one single-port bank
+       in the same clock.
+     - low
+     - Banks are addressed by word, and the reader takes a one-clock bubble at each bank crossing.
+     - the one-access-per-bank assertions, run by ``dp_k8192_r12`` (odd W) and ``dp_k68_r12_even`` (even W)
+   * - 10
+     - A programmable CRC unrolled bit by bit over 64 bits is about 160 FO4 deep, past the 15.6 ns clock.
+     - medium
+     - The CRC runs 64 bits per clock from column matrices derived at slot commit.
+     - ``crc64`` (all three lengths against the model), ``make synth`` (not yet run, see Known issues)
+   * - 11
+     - A slip or inversion on one demodulator alone made the ingress pair misaligned or cancelling symbols for good, and
+       the synchronizer, seeing only the sum, could not repair it.
+     - high
+     - Each channel is correlated against the marker and its inverse on its own, polarity-corrected and deskewed before
+       the two are combined.
+     - ``rx_slip_one``, ``rx_invert_one``, ``top_sync_slip``, ``top_sync_invert``
+   * - 12
+     - With a CRC starting at zero, a frame of erasures decoded to all-zero decisions, passed the CRC and completed OK.
+     - high
+     - The CRC register starts at all ones in the encoder, the output packer and the model, so an all-zero block fails.
+     - ``top_erasure_frame``, ``dp_crc_fail``
+   * - 13
+     - The abort register named no job. An abort meant for a job whose completion write had just started hit the next
+       job instead and discarded its frame.
+     - high
+     - An abort write carries the submission index and is ignored unless it names the job in flight before its
+       completion write starts.
+     - ``top_abort_late``, ``ctrl_errors`` (late abort)
+   * - 14
+     - The next job was fetched once a completion write was issued. With slow write responses, a later completion
+       could land before an earlier one that then failed and had to be rewritten.
+     - high
+     - The next descriptor is fetched only after the previous completion write has its OKAY response.
+     - ``ctrl_errors`` (slow completion response), ``top_bus_err_cpl``
+   * - 15
+     - Valid tables for permitted codes, such as the transposed 1/(1 + D + D^2) inner code, fit neither state convention
+       and were refused.
+     - medium
+     - The table commit renumbers any de Bruijn state graph with state 0 on its self-loop into shift-register order,
+       keeping the original edge indices for the tie rule.
+     - ``regfile_trellis``, ``siso_codes`` (transposed inner code)

@@ -1,0 +1,58 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model, written in Python and NumPy from the Decoding
+algorithm and the Interface specification without reference to the RTL. The model encodes, adds seeded noise, quantises
+both channels and decodes on the same segment schedule as the hardware. Its vector writer produces the inputs and the
+expected outputs of every testbench, so no expected value is taken from the design.
+
+Testbenches
+-----------
+
+Every testbench is module-based SystemVerilog with tasks and bus-functional models, runs in Verilator with assertions
+on, and has a cycle watchdog that fails the test. Bound checker modules carry the handshake, FIFO and invariant
+assertions and are compiled into every test.
+
+=================  ==============================================================================================
+Testbench          What it covers
+=================  ==============================================================================================
+``rsc_siso_tb``    one SISO engine against the model's engine: every code size, both numberings, both modes, both
+                   reliability rules, ties, erasures, maximum magnitudes, windows with and without an end, idle
+                   clocks, reset in mid-window
+``rsc_dp_tb``      the decode datapath with its real engines: every extrinsic of every half, every decision, the
+                   iteration count, ``corrected_bits``, the status and the output words, for every rate and both
+                   builds, with parity, bus error and abort cases
+``rsc_rx_tb``      ingress, synchronizer and LLR store: acquisition, inversion, stalls, slips on one or both
+                   channels, loss, back-pressure, the buffer swap and the slip recovery trials
+``rsc_ctrl_tb``    job engine and AXI manager with stub units: rings, descriptor checks, aborts, AXI errors on
+                   every transfer kind, the completion-write exception and the recovery bound
+``rsc_enc_tb``     the encoder against the model's frames, with abort, read error and parity cases
+``tb_regfile``     APB access, slot and table commits against the model, interrupts, statistics and reset
+``rsc_tb_top``     ``rsc_top`` through its ports only: APB master, AXI4 memory with latency, back-pressure and error
+                   responses, two soft-symbol sources and a modulator sink, with a scoreboard on every completion
+                   and every decoded word
+=================  ==============================================================================================
+
+Tests are listed per unit in ``dv/tests/*.list`` and run with ``make test BUILD=large|small [TEST=name] [SEED=n]``.
+
+Fault injection
+---------------
+
+Every array sits behind ``rsc_ram``, whose simulation model has a task ``flip_bit(address, position)`` that inverts one
+stored bit. Data bits come first, followed by one parity bit per lane. The task exists only in simulation and is called
+by hierarchical reference. It is never a port or a register of the product.
+
+=====================  ===================================================================  ==========================
+Memory                 Instance under ``rsc_top``                                           Word
+=====================  ===================================================================  ==========================
+frame buffers          ``u_llr_store.g_buf[x].g_bank[t].u_ram``                              one 6-bit LLR
+``E_o2i``              ``u_decoder.u_e_o2i.g_bank[t].u_ram``                                 two LLRs, offsets 2w and
+                                                                                            2w + 1, one parity bit each
+``E_i2o``              ``u_decoder.u_e_i2o.g_bank[t].u_ram``                                 as ``E_o2i``
+decisions              ``u_decoder.u_dec_mem.g_buffer[x].g_bank[t].u_ram``                   64 decisions, iteration i
+                                                                                            uses buffer i mod 2
+encoder interleaver    ``u_encoder.u_ilv_ram``                                               8 kept bits
+=====================  ===================================================================  ==========================
+
+A flipped bit in a word that the job later reads makes the job complete with PARITY. The error log names the memory
+and gives the buffer in address bit 20, the bank in bits 19 to 16 and the word in bits 15 to 0.

@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Top-level test vectors from the reference model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from rsc_model import channel, codes, crc, encoder, qpp  # noqa: E402
+from rsc_model.decoder import decode  # noqa: E402
+from rsc_model.trellis import edge_value  # noqa: E402
+
+BUILDS = {"large": 8, "small": 2, "8": 8, "2": 2}
+MARKER = 0x034776C7272895B0
+EBN0_DEFAULT = 3.0
+
+# Case table: K, rate, CRC length, frames, max_iter, stop mask (bit 0 CRC, bit 1 STABLE), Eb/N0 and options
+CASES = {
+    "decode_single": dict(k=1024, rate="1/2", crc=16, jobs=1, max_iter=8, stop=3),
+    "decode_b2b": dict(k=512, rate="1/2", crc=24, jobs=4, max_iter=6, stop=3),
+    "rate_1_2": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=6, stop=1),
+    "rate_2_3": dict(k=1020, rate="2/3", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.0),
+    "rate_3_4": dict(k=1022, rate="3/4", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.5),
+    "rate_4_5": dict(k=1020, rate="4/5", crc=16, jobs=2, max_iter=6, stop=1, ebn0=4.0),
+    "diversity": dict(k=512, rate="1/2", crc=16, jobs=3, max_iter=6, stop=1, ebn0=0.5, two=True,
+                      weights=(6, 10, 1, 1)),
+    "diversity_one": dict(k=512, rate="1/2", crc=16, jobs=3, max_iter=6, stop=1, two=True, weights=(8, 8, 0, 1)),
+    "sync_slip": dict(k=512, rate="1/2", crc=16, jobs=4, max_iter=6, stop=1, two=True, slip=(1, 300, -3)),
+    "sync_invert": dict(k=512, rate="1/2", crc=16, jobs=3, max_iter=6, stop=1, two=True, invert=1),
+    "stop_crc": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=12, stop=1, ebn0=2.5),
+    "stop_stable": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=12, stop=2, ebn0=2.5),
+    "stop_limit": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=5, stop=0, ebn0=1.5),
+    "first_job_stable": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=10, stop=2, ebn0=2.5, same=True),
+}
+
+
+def say(text):
+    print(text, flush=True)
+
+
+def wire(symbols, erased=None):
+    """Two hex digits a symbol, bit 6 marks an erasure."""
+    erased = np.zeros(len(symbols), dtype=bool) if erased is None else erased
+    return ["%02x" % ((int(s) & 0x3f) | (0x40 if e else 0)) for s, e in zip(symbols, erased)]
+
+
+def write(path, lines):
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case", choices=sorted(CASES))
+    parser.add_argument("build", choices=sorted(BUILDS))
+    parser.add_argument("seed", type=int)
+    parser.add_argument("out")
+    args = parser.parse_args()
+
+    spec = CASES[args.case]
+    os.makedirs(args.out, exist_ok=True)
+    engines = BUILDS[args.build]
+    rng = np.random.default_rng(args.seed)
+    crc_len = spec["crc"]
+    slot = qpp.slot_for(spec["k"], spec["rate"], crc_len, seed=args.seed)
+    if slot.n % engines:
+        sys.exit("S = %d does not divide N = %d" % (engines, slot.n))
+    outer = codes.trellis(codes.DEFAULT_OUTER)
+    inner = codes.trellis(codes.DEFAULT_INNER)
+    two = spec.get("two", False)
+    ebn0 = spec.get("ebn0", EBN0_DEFAULT)
+    rate = (slot.k - crc_len) / slot.n
+    jobs = spec["jobs"]
+    preamble = 2
+    # One more frame after the jobs, whose marker closes the last job frame
+    total = preamble + jobs + 1
+    say("vectors: %s, K %d N %d S %d, %d job frames after %d preamble frames, Eb/N0 %.1f dB" %
+        (args.case, slot.k, slot.n, engines, jobs, preamble, ebn0))
+
+    # Data, code bits and both channels, marker included
+    data = rng.integers(0, 2, (total, slot.k - crc_len)).astype(np.uint8)
+    if spec.get("same"):
+        data[:] = data[0]
+    enc = encoder.encode(slot, outer, inner, data)
+    frame_bits = encoder.frame_bits(enc["z"], MARKER)
+    sent = channel.modulate(frame_bits)
+    noise_rng = np.random.default_rng(args.seed + 1000)
+    if spec.get("same"):
+        noise_a = np.tile(noise_rng.standard_normal(sent.shape[1]), (total, 1))
+        noise_b = np.tile(noise_rng.standard_normal(sent.shape[1]), (total, 1))
+    else:
+        noise_a = noise_rng.standard_normal(sent.shape)
+        noise_b = noise_rng.standard_normal(sent.shape)
+    sigma = np.sqrt(1.0 / (2.0 * 10.0 ** (ebn0 / 10.0) * rate))
+    sym_a = channel.quantise(sent + sigma * noise_a)
+    sym_b = channel.quantise(sent + sigma * noise_b) if two else np.zeros_like(sym_a)
+    if two and not spec.get("weights", (8, 8, 1, 1))[3]:
+        sym_b = rng.integers(-32, 32, sym_a.shape)
+
+    # The testbench inverts channel B from a frame on, saturating -32 to 31, and the design corrects it
+    seen_b = sym_b.copy()
+    if "invert" in spec:
+        first = preamble + spec["invert"]
+        seen_b[first:] = channel.invert(np.clip(-sym_b[first:], -32, 31))
+
+    # Channel files, preamble frames apart
+    write(os.path.join(args.out, "pre_a.hex"), wire(sym_a[:preamble].ravel()))
+    write(os.path.join(args.out, "pre_b.hex"), wire(sym_b[:preamble].ravel()))
+    write(os.path.join(args.out, "chan_a.hex"), wire(sym_a[preamble:].ravel()))
+    write(os.path.join(args.out, "chan_b.hex"), wire(sym_b[preamble:].ravel()))
+
+    # Receive weights per job frame
+    wa, wb, ea, eb = spec.get("weights", (8, 8, 1, 1) if two else (8, 8, 1, 0))
+    outer_rows, outer_nu, _ = codes.table(codes.DEFAULT_OUTER)
+    inner_rows, inner_nu, _ = codes.table(codes.DEFAULT_INNER)
+    peak = 64 * 8 * (wa * ea + wb * eb) // 8
+    case = [("k", slot.k), ("period", slot.period), ("mask", slot.mask), ("f1", slot.f1), ("f2", slot.f2),
+            ("crc_len", qpp.CRC_CODES[crc_len]), ("crc_poly", slot.crc_poly), ("scale", slot.scale),
+            ("rule", slot.rule), ("nu_outer", outer_nu), ("nu_inner", inner_nu), ("marker_hi", MARKER >> 32),
+            ("marker_lo", MARKER & 0xffffffff), ("acquire", int(0.6 * peak)), ("track", int(0.5 * peak)),
+            ("misses", 3), ("jobs", jobs), ("preamble", preamble), ("n", slot.n), ("weight_a", wa),
+            ("weight_b", wb), ("enable_a", ea), ("enable_b", eb), ("same", int(spec.get("same", False)))]
+    if "slip" in spec:
+        frame, offset, shift = spec["slip"]
+        case += [("slip_frame", frame), ("slip_offset", offset), ("slip_shift", shift)]
+    if "invert" in spec:
+        case += [("invert_frame", spec["invert"])]
+    write(os.path.join(args.out, "case.txt"), ["%s %d" % item for item in case])
+    write(os.path.join(args.out, "outer.hex"), ["%03x" % edge_value(*row) for row in outer_rows])
+    write(os.path.join(args.out, "inner.hex"), ["%03x" % edge_value(*row) for row in inner_rows])
+
+    # Decode every job frame as the design sees it
+    lines = []
+    for j in range(jobs):
+        f = preamble + j
+        chan = channel.combine(sym_a[f, 64:], seen_b[f, 64:], wa, wb, enable_a=bool(ea), enable_b=bool(eb))
+        result = decode(slot, outer, inner, chan[np.newaxis, :], engines, spec["max_iter"],
+                        bool(spec["stop"] & 1), bool(spec["stop"] & 2))
+        check = 0 if ("slip" in spec and j == spec["slip"][0]) else 1
+        status = int(result.status[0])
+        lines.append("%d %d %d %d %d %d" % (spec["max_iter"], spec["stop"], check, status,
+                                             int(result.iters_used[0]), int(result.corrected_bits[0])))
+        words = crc.pack_words(result.decisions[:, :slot.k - crc_len])[0]
+        write(os.path.join(args.out, "job%d.hex" % j), ["%016x" % int(w) for w in words])
+        errors = int(np.sum(result.decisions[0, :slot.k - crc_len] != data[f]))
+        say("vectors: job %d status %d iters %d corrected %d, %d bit errors%s" %
+            (j, status, result.iters_used[0], result.corrected_bits[0], errors, "" if check else ", not checked"))
+    write(os.path.join(args.out, "jobs.txt"), lines)
+    say("vectors: written to %s" % args.out)
+
+
+if __name__ == "__main__":
+    main()
