@@ -1,0 +1,2 @@
+dv/regfile/rsc_regfile_ref_pkg.sv
+dv/regfile/tb_regfile.sv
