@@ -33,6 +33,7 @@ help:
 	@echo "make model                 reference model curves"
 	@echo "make synth [BUILD=...]     synthesis to IHP SG13G2 cells and timing at the slow corner"
 	@echo "make pnr [DESIGN=...]      OpenROAD flow from syn/config.mk"
+	@echo "make formal                SymbiYosys proofs"
 	@echo "make mutants               run every enabled mutant"
 	@echo "make ci                    lint, test on both builds, elab, mutants"
 
@@ -94,6 +95,9 @@ pnr:
 		WORK_HOME=$(abspath $(OUT))/pnr/$(DESIGN) DESIGN_NAME=$(DESIGN) \
 		VERILOG_TOP_PARAMS="$(DESIGN_PARAMS)"
 
+# Formal proofs
+include dv/formal/formal.mk
+
 # Mutation testing
 mutants:
 	python3 dv/mutants/run_mutants.py --out $(OUT)/mutants
@@ -103,7 +107,7 @@ mutants-ci: mutants
 # Continuous integration
 ci:
 	@failed=""; \
-	for step in lint "test BUILD=large" "test BUILD=small" elab mutants-ci; do \
+	for step in lint "test BUILD=large" "test BUILD=small" elab formal mutants-ci; do \
 		echo "=== make $$step"; \
 		$(MAKE) --no-print-directory $$step || failed="$$failed [$$step]"; \
 	done; \

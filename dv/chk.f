@@ -11,3 +11,6 @@ dv/rx/rsc_llr_store_chk.sv
 dv/siso/rsc_metric_manager_chk.sv
 dv/siso/rsc_siso_chk.sv
 dv/enc/rsc_encoder_chk.sv
+dv/formal/rsc_qpp_gen_fchk.sv
+dv/formal/rsc_metric_manager_fchk.sv
+dv/formal/rsc_job_engine_fchk.sv
