@@ -251,11 +251,17 @@ Address  Register         Access  Reset  Bits     Field         Description
 
 The correlation at a position is the sum of the last 64 values, each negated where its marker bit is 1. A position
 holds a marker when the correlation reaches the threshold, and an inverted marker when its negation does. Each enabled
-channel has its own correlator with the ``CHANNEL`` threshold, which corrects that channel's polarity and aligns it to
-the other within 8 symbols (a deskew). The aligned channels are combined into
+channel has its own correlator with the ``CHANNEL`` threshold, which corrects that channel's polarity and moves that
+channel by up to 8 symbols either way (a deskew), so up to 16 symbols of skew between the channels are aligned. The aligned channels are combined into
 ``clip((WEIGHT_A * a + WEIGHT_B * b + 4) >>> 3, -31, +31)``, where an erased symbol or a disabled channel contributes 0.
 Frame timing follows the correlation of the combined stream, against ``ACQUIRE`` in search and verify and against
-``TRACK`` in lock and flywheel. A weight change takes effect from the next symbol pair. ``MISSES`` of 0 acts as 1.
+``TRACK`` in lock and flywheel. The weights are applied where the symbols leave the deskew lines, so a weight change
+applies to pairs accepted about 95 pairs earlier. ``MISSES`` of 0 acts as 1.
+
+A frame is queued, and a DECODE job can start on it, only when the next marker position has passed the synchronizer,
+about 200 symbols after the frame's last symbol, because a slip found at that marker may still shorten or lengthen the
+frame. After acquisition the frame behind the first marker found in search is captured, and it is queued when the verify
+step reaches the next marker.
 
 Configuration slots
 ~~~~~~~~~~~~~~~~~~~
@@ -486,8 +492,10 @@ The next descriptor is fetched only after the previous completion write has rece
 an AXI error response or a parity error the completion is written, and the block is ready for the next descriptor,
 within 256 cycles, provided memory answers within 40 cycles and the modulator accepts.
 
-An abort, a parity error or a bus error during an ENCODE job ends the stream frame with ``m_mod_tlast`` and
-``m_mod_tuser`` set on the next beat.
+An abort, a parity error or a bus error during an ENCODE job ends a stream frame that has started with
+``m_mod_tlast`` and ``m_mod_tuser`` set on the next beat. A beat already presented is completed first. If the error
+comes before the first beat, no beat is sent. The encoder sends the receive path's marker (``MARKER_LO`` and
+``MARKER_HI``), latched at the start of the job.
 
 Legal block sizes
 -----------------

@@ -1,0 +1,68 @@
+Known issues
+============
+
+This is the one list of what the block does not yet do, what fails, and what was not run. Each entry gives its reason.
+Tests named here stay in the suite. A test listed as a known failure in ``dv/tests/known_failures.list`` runs in every
+``make test`` and is reported as XFAIL without failing the run.
+
+Restrictions of the code family
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason and status
+   * - The inner code must be a feedback-only code ``1/g(D)``. The requirement allows any rate-1 recursive code.
+     - A segment window starts in an unknown state. With a numerator other than 1, several start states stay equally
+       likely for the whole window, and the reference model cannot decode such a code on the segment schedule even
+       without noise. The Decoding algorithm states the rule. The table commit does not check it.
+   * - At K = 8,192 and rate 1/2, N = 16,392 = 2^3 x 3 x 683 admits only ``f2`` of 4,098, 8,196 or 12,294, so the
+       quadratic permutation is nearly linear.
+     - The interleaver is weak at this size and costs coding gain. The reference model left 54 bit errors in one
+       frame at 2.5 dB after 8 iterations. The block decodes it correctly, and the choice of K and rate is
+       firmware's.
+   * - Some puncture masks are catastrophic for some outer codes (the rate 3/4 mask 0x17 with the (7,5) code cannot
+       be decoded even without noise).
+     - The commit checks the rate and that every step keeps a bit, not the distance of the punctured code. Firmware
+       must choose a mask that suits its code. The tests at rate 3/4 use the systematic (1, 5/7) code.
+
+Receive path
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason and status
+   * - A frame is queued only when the next marker position has passed the writer, about 200 symbols after the
+       frame's last symbol.
+     - The synchronizer decides on a slip at the next marker before it closes the frame. The last frame of a
+       transmission waits until about 200 more symbols arrive.
+   * - A weight change applies to symbol pairs that were accepted about 95 pairs before the write.
+     - The weights are applied where the symbols leave the per-channel deskew lines, to avoid about 1,000 flops of
+       weighted delay.
+
+Implementation and sign-off
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason and status
+   * - Timing of the full design is not known.
+     - ``make synth`` ran once on the small build before buffering was added to the script (387,000 cells,
+       5.46 mm^2) and its timing report was meaningless. It has not been repeated with buffering. Only the SISO engine
+       was timed on its own (ACS loop 8.2 ns at the slow corner, engine run outside ``make``). The CRC path of the
+       output packer has no timing figure yet.
+   * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
+     - Every user of ``rsc_ram`` must register the read data before further logic. This was not checked unit by unit
+       and needs the timing run above.
+   * - ``make pnr`` has run only on a RAM block.
+     - The design is about 134,000 cells per SISO engine and must be laid out unit by unit. No unit layout has run.
+   * - ``make coverage`` does not exist yet, and the formal proofs and mutants are not all in CI.
+     - These belong with the sign-off targets that join CI once every unit runs at the top level.
