@@ -105,9 +105,26 @@ mutants:
 mutants-ci: mutants
 
 # Continuous integration
+# The two builds' tests run side by side, each with half of the cores, to keep CI short
+CI_PARALLEL ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+
 ci:
 	@failed=""; \
-	for step in lint "test BUILD=large" "test BUILD=small" elab formal mutants-ci; do \
+	echo "=== make lint"; \
+	$(MAKE) --no-print-directory lint || failed="$$failed [lint]"; \
+	echo "=== make test BUILD=large and BUILD=small, side by side, logs in $(OUT)/ci-test-*.log"; \
+	mkdir -p $(OUT); \
+	$(MAKE) --no-print-directory test BUILD=large PARALLEL=$(CI_PARALLEL) > $(OUT)/ci-test-large.log 2>&1 & \
+	large=$$!; \
+	$(MAKE) --no-print-directory test BUILD=small PARALLEL=$(CI_PARALLEL) > $(OUT)/ci-test-small.log 2>&1 & \
+	small=$$!; \
+	wait $$large || failed="$$failed [test BUILD=large]"; \
+	wait $$small || failed="$$failed [test BUILD=small]"; \
+	for build in large small; do \
+		echo "--- test BUILD=$$build"; \
+		sed -n '/^test  *result/,$$p' $(OUT)/ci-test-$$build.log; \
+	done; \
+	for step in elab formal mutants-ci; do \
 		echo "=== make $$step"; \
 		$(MAKE) --no-print-directory $$step || failed="$$failed [$$step]"; \
 	done; \

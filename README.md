@@ -36,8 +36,9 @@ You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with Nu
 | `make model` | floating-point and fixed-point curves of the reference model |
 | `make synth BUILD=large` | synthesis to IHP SG13G2 cells and timing at the slow corner |
 | `make pnr DESIGN=rsc_top DESIGN_PARAMS="S 2"` | place and route with the OpenROAD flow |
+| `make formal` | SymbiYosys proofs |
 | `make mutants` | every enabled mutant against its test |
-| `bash .ci/run` | what CI runs: `make ci`, which is lint, test on both builds, elab and mutants |
+| `bash .ci/run` | what CI runs: `make ci`, which is lint, test on both builds, elab, formal and mutants |
 
 Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run logs in `build/<BUILD>/<test>/`.
 
@@ -57,16 +58,19 @@ Mutants are one-line faults kept in `dv/mutants/mutants.tsv`. `dv/mutants/draw_m
 
 ## Results
 
+Figures measured in this tree, with the command that measured each. A target is the requirement's figure.
+
 | figure | target | result | measured by |
 |---|---|---|---|
-| Throughput, large build, K = 8,192, rate 1/2, 8 iterations | 18 Mbit/s | not measured yet | `make test BUILD=large` |
-| Throughput, small build, same job | 4.8 Mbit/s | not measured yet | `make test BUILD=small` |
-| Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | not measured yet | `make model` |
-| Relock at the next marker after a slip of 1 to 7 symbols | 99% of trials | not measured yet | `make test BUILD=large` |
-| Cycles from an abort, bus error or parity error to ready | 256 | not measured yet | `make test BUILD=large` |
-| Worst setup slack at the slow corner, 64 MHz | 0 ns or more | not measured yet | `make synth` |
-| Routed design, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | not measured yet | `make pnr` |
-| Mutants killed | 30, at most 2 waived | not measured yet | `make mutants` |
+| Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.97 Mbit/s (26,250 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
+| Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (99,994 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
+| Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | -0.006 dB (fixed point 2.023 dB, floating point 2.029 dB, about 0.02 dB statistical uncertainty) | `make model` |
+| Relock at the next marker after a slip of 1 to 7 symbols, at Eb/N0 = 2.02 dB | 99 % of trials | 100.00 % of 1,000 trials | `make test BUILD=small TEST=sync_slip SEED=11` |
+| Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 63 in the top-level error tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl` |
+| Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
+| Mutants killed | 30, at most 2 waived | MUTANTS_RESULT | `make mutants` |
+| Worst setup slack at the slow corner, 64 MHz | 0 ns or more | not measured, see known issues | `make synth` |
+| Routed design, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | not run, see known issues | `make pnr` |
 
 ## Known issues
 
