@@ -110,10 +110,15 @@ module rsc_decoder
 
   assign feed_kill = kill || feed_stop;
 
-  // Error details, a bus error names the burst address
+  // Error details, a bus error names the burst address and a frame buffer error its buffer
+  logic [AXI_ADDR_W-1:0] frame_buffer_bit;
+
+  assign frame_buffer_bit = (ctrl_err_mem == MEM_FRAME) ?
+      (AXI_ADDR_W'(llr.rec_buffer) << (PAR_WORD_W + PAR_BANK_W)) : '0;
   assign job.done_err_mem = ctrl_err_mem;
   assign job.done_err_resp = pass_bus_resp;
-  assign job.done_err_addr = (job.done_status == ST_BUS_ERR) ? pass_bus_addr : ctrl_err_addr;
+  assign job.done_err_addr = (job.done_status == ST_BUS_ERR) ? pass_bus_addr :
+      (ctrl_err_addr | frame_buffer_bit);
 
   // Extrinsic arrays
   logic [S-1:0] o2i_req;

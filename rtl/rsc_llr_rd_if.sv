@@ -12,6 +12,9 @@ interface rsc_llr_rd_if
   frame_rec_t rec;
   logic rec_pop;
 
+  // Frame buffer that holds the head frame, named in parity error reports
+  logic rec_buffer;
+
   // Read of the head frame, one offset common to all S banks. Legal only while rec_valid is
   // high and rec.loss is low. Bank t at offset j holds frame symbol t * W + j.
   logic rd_en;
@@ -27,6 +30,7 @@ interface rsc_llr_rd_if
       output rec_valid,
       output rec,
       input rec_pop,
+      output rec_buffer,
       input rd_en,
       input rd_offset,
       output rd_valid,
@@ -42,6 +46,7 @@ interface rsc_llr_rd_if
   modport reader(
       input rec_valid,
       input rec,
+      input rec_buffer,
       output rd_en,
       output rd_offset,
       input rd_valid,
@@ -54,6 +59,7 @@ interface rsc_llr_rd_if
   modport user(
       input rec_valid,
       input rec,
+      input rec_buffer,
       output rec_pop,
       output rd_en,
       output rd_offset,

@@ -191,5 +191,6 @@ module rsc_llr_store
   end
 
   assign rd.rd_parity_err = |bank_err;
+  assign rd.rec_buffer = rd_buf;
 
 endmodule
