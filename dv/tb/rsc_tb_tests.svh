@@ -933,9 +933,306 @@ task automatic test_throughput();
   if (mbits < target) fail($sformatf("throughput %0.2f Mbit/s below the target %0.1f", mbits, target));
 endtask
 
-// Parity error mid-iteration through the RAM model's bit-flip hook
+// Parity errors through the RAM model's bit-flip hook
+localparam string PARITY_CASE = "stop_limit";
+localparam int unsigned INNER_WARMUP = 32;
+
+// Pick an E_o2i word that the inner half first reads about this many steps in, so a flip shortly before the half
+// starts still lands ahead of the read and the recovery bound can be measured from the flip
+localparam int unsigned O2I_READ_STEP = 48;
+
+// Flip this many cycles ahead of the last data write of a two-iteration run, which is late in the outer half of
+// iteration 2 and after the chosen word has been written
+localparam longint unsigned FLIP_LEAD = 48;
+
+event flip_now;
+mem_id_e flip_memory;
+int unsigned flip_buffer;
+int unsigned flip_bank;
+int unsigned flip_word;
+int unsigned flip_position;
+longint unsigned data_write_cycle[int unsigned];
+int unsigned data_write_count[int unsigned];
+
+// Flip from one generate branch per bank, because a path into a generate block needs a constant index
+for (genvar t = 0; t < S; t++) begin : g_flip
+  always @(flip_now) begin
+    if (flip_bank == t) begin
+      case (flip_memory)
+        MEM_EXT_O2I: dut.u_decoder.u_e_o2i.g_bank[t].u_ram.flip_bit(flip_word, flip_position);
+        MEM_FRAME:
+        if (flip_buffer == 0) dut.u_llr_store.g_buf[0].g_bank[t].u_ram.flip_bit(flip_word, flip_position);
+        else dut.u_llr_store.g_buf[1].g_bank[t].u_ram.flip_bit(flip_word, flip_position);
+        default: fail($sformatf("no bit-flip path into memory %0d", flip_memory));
+      endcase
+    end
+  end
+end
+
+task automatic flip_stored_bit(mem_id_e memory, int unsigned buffer, int unsigned bank, int unsigned word,
+                               int unsigned position);
+  flip_memory = memory;
+  flip_buffer = buffer;
+  flip_bank = bank;
+  flip_word = word;
+  flip_position = position;
+  ->flip_now;
+  note($sformatf("flipped memory %0d, buffer %0d, bank %0d, word %0d, bit %0d", memory, buffer, bank, word, position));
+endtask
+
+function automatic logic [63:0] parity_address(int unsigned buffer, int unsigned bank, int unsigned word);
+  return (64'(buffer) << (PAR_WORD_W + PAR_BANK_W)) | (64'(bank) << PAR_WORD_W) | 64'(word);
+endfunction
+
+// Last decoded-data write of each job
+always @(posedge clk) begin
+  if (rst_n && m_axi_awvalid && m_axi_awready && !in_cq(m_axi_awaddr) && fetch_ptr != 0) begin
+    data_write_cycle[fetch_ptr-1] = cycle;
+    if (data_write_count.exists(fetch_ptr - 1)) data_write_count[fetch_ptr-1]++;
+    else data_write_count[fetch_ptr-1] = 1;
+  end
+end
+
+// Inner-half step at which position i is first read, the next lane's warm-up reading the end of a segment
+function automatic int unsigned inner_read_step(int unsigned i, int unsigned w);
+  int unsigned offset = i % w;
+  return (offset + INNER_WARMUP >= w) ? offset + INNER_WARMUP - w : offset + INNER_WARMUP;
+endfunction
+
+// Choose among the words at the start of each bank, which the outer half writes first
+function automatic void pick_o2i_word(output int unsigned bank, output int unsigned word,
+                                      output int unsigned read_step);
+  int unsigned n = slot_n(0);
+  int unsigned w = n / S;
+  int unsigned position[] = new[n];
+  int unsigned best = n;
+  longint unsigned f1 = slots[0].f1;
+  longint unsigned f2 = slots[0].f2;
+
+  // Invert the interleaver
+  for (int unsigned i = 0; i < n; i++) begin
+    longint unsigned index = (f1 * i + f2 * i * i) % n;
+    position[index] = i;
+  end
+
+  // Take the word whose earlier read is closest to the target step
+  bank = 0;
+  word = 0;
+  read_step = 0;
+  for (int unsigned t = 0; t < S; t++) begin
+    for (int unsigned offset = 0; offset < 2 * INNER_WARMUP && offset + 1 < w; offset += 2) begin
+      int unsigned first = inner_read_step(position[t*w+offset], w);
+      int unsigned second = inner_read_step(position[t*w+offset+1], w);
+      int unsigned step = (second < first) ? second : first;
+      int unsigned distance = (step > O2I_READ_STEP) ? step - O2I_READ_STEP : O2I_READ_STEP - step;
+      if (distance < best) begin
+        best = distance;
+        bank = t;
+        word = offset / 2;
+        read_step = step;
+      end
+    end
+  end
+endfunction
+
+// DECODE job with the results of one line of the model's job list
+function automatic job_t model_job(int field[6], int unsigned index);
+  job_t job = new_job(OP_DECODE, 0, field[0], 2'(field[1]));
+  job.status_mask = 8'(1) << field[3];
+  job.check_iters = 1'b1;
+  job.iters = field[4];
+  job.check_corrected = 1'b1;
+  job.corrected = field[5];
+  job.check_data = 1'b1;
+  read_words($sformatf("job%0d.hex", index), job.data);
+  job.check_sync = 1'b1;
+  job.sync_valid = 1'b1;
+  job.sync_offset = 0;
+  job.inverted = 1'b0;
+  job.flywheel = 1'b0;
+  return job;
+endfunction
+
+task automatic wait_frames(int unsigned count, string what);
+  logic [31:0] frames;
+  longint unsigned start = cycle;
+  forever begin
+    reg_read(REG_STAT_FRAMES, frames);
+    if (frames >= count) break;
+    if (cycle - start > 200_000) begin
+      fail($sformatf("%s: %0d frames captured, expected %0d", what, frames, count));
+      break;
+    end
+    wait_cycles(64);
+  end
+endtask
+
+// E_o2i bit flipped between its write and its next read, then a frame-buffer bit, each followed by a clean decode
 task automatic test_parity();
-  fail("no documented memory instance for the parity bit-flip hook");
+  slot_t cfg;
+  logic [6:0] symbols[$];
+  logic [31:0] frames;
+  string command;
+  int status;
+  int fd;
+  int field[2][6];
+  int unsigned frame_len;
+  int unsigned job_frame;
+  int unsigned captured = 0;
+  longint unsigned start;
+  longint unsigned span[2];
+  longint unsigned flip_cycle;
+  int unsigned serial;
+  int unsigned buffer;
+  int unsigned bank;
+  int unsigned word;
+  int unsigned position;
+  int unsigned read_step;
+  job_t job;
+
+  // Make the model vectors
+  command = $sformatf("python3 dv/tb/rsc_tb_vectors.py %s %0d %0d %s", PARITY_CASE, S, seed, out_dir);
+  note($sformatf("running %s", command));
+  status = $system(command);
+  if (status != 0 || !read_case()) begin
+    fail($sformatf("vector generation exited with %0d", status));
+    return;
+  end
+  fd = $fopen(case_path("jobs.txt"), "r");
+  if (fd == 0) begin
+    fail("cannot open jobs.txt");
+    return;
+  end
+  for (int j = 0; j < 2; j++) begin
+    int value[6];
+    if ($fscanf(fd, "%d %d %d %d %d %d", value[0], value[1], value[2], value[3], value[4], value[5]) != 6)
+      fail($sformatf("jobs.txt line %0d unreadable", j + 1));
+    field[j] = value;
+  end
+  $fclose(fd);
+  if (field[0][0] < 3 || field[0][1] != 0) fail("the parity job needs at least 3 iterations and no stop condition");
+
+  // Tables, slot, rings and receive path from the case
+  read_hex_rows("outer.hex", outer_rows);
+  read_hex_rows("inner.hex", inner_rows);
+  load_tables(outer_rows, case_get("nu_outer"), inner_rows, case_get("nu_inner"));
+  cfg.k = case_get("k");
+  cfg.period = case_get("period");
+  cfg.mask = 16'(case_get("mask"));
+  cfg.f1 = case_get("f1");
+  cfg.f2 = case_get("f2");
+  cfg.crc_len = case_get("crc_len");
+  cfg.crc_poly = 32'(case_get("crc_poly"));
+  cfg.scale = case_get("scale");
+  cfg.rule = case_get("rule");
+  program_slot(0, cfg);
+  setup_rings(4, 4);
+  reg_write(REG_IRQ_ENABLE, 32'h1f);
+  reg_write(REG_RX_CHAN, 32'(case_get("enable_a")) | (32'(case_get("enable_b")) << 1) | (32'(case_get("weight_a"
+            )) << 8) | (32'(case_get("weight_b")) << 12));
+  reg_write(REG_RX_SLOT, 0);
+  reg_write(REG_MARKER_LO, 32'(case_get("marker_lo")));
+  reg_write(REG_MARKER_HI, 32'(case_get("marker_hi")));
+  reg_write(REG_SYNC_THRESH, 32'(case_get("acquire")) | (32'(case_get("track")) << 16));
+  reg_write(REG_FLYWHEEL, 32'(case_get("misses")));
+  fast_memory();
+  frame_len = MARKER_LEN + slot_n(0);
+
+  // Queue a generated frame, the model frames, then generated frames for the frame-buffer case
+  push_random_frame(slot_n(0));
+  read_symbols("pre_a.hex", symbols);
+  foreach (symbols[i]) src_a.queue.push_back(symbols[i]);
+  job_frame = 1 + symbols.size() / frame_len;
+  read_symbols("pre_b.hex", symbols);
+  foreach (symbols[i]) src_b.queue.push_back(symbols[i]);
+  read_symbols("chan_a.hex", symbols);
+  foreach (symbols[i]) src_a.queue.push_back(symbols[i]);
+  read_symbols("chan_b.hex", symbols);
+  foreach (symbols[i]) src_b.queue.push_back(symbols[i]);
+  for (int f = 0; f < 3; f++) push_random_frame(slot_n(0));
+  enable(1'b1, 1'b1);
+
+  // Decode every frame ahead of the first model job frame, the first two as timing runs of one and two iterations
+  start = cycle;
+  forever begin
+    bit past = src_a.sent >= job_frame * frame_len + MARKER_LEN + 250;
+    reg_read(REG_STAT_FRAMES, frames);
+    while (captured < frames) begin
+      job = decode_job(captured == 1 ? 2 : 1);
+      post(job);
+      captured++;
+    end
+    if (past) break;
+    if (cycle - start > 200_000) begin
+      fail($sformatf("%0d frames captured before the model job frames", captured));
+      return;
+    end
+    wait_cycles(64);
+  end
+  note($sformatf("%0d frames captured ahead of the model job frames", captured));
+  if (captured < 2) begin
+    fail("fewer than two frames for the timing runs");
+    return;
+  end
+  reap(captured);
+  for (int i = 0; i < 2; i++) begin
+    if (!data_write_cycle.exists(i)) begin
+      fail($sformatf("timing run %0d wrote no data", i));
+      return;
+    end
+    span[i] = data_write_cycle[i] - jobs[i].fetch_cycle;
+    note($sformatf("%0d iterations: %0d data writes, the last after %0d cycles", i + 1, data_write_count[i], span[i]));
+  end
+
+  // Model job frame 0 with an E_o2i bit flipped at the end of iteration 2, then job frame 1
+  pick_o2i_word(bank, word, read_step);
+  position = $urandom_range(LLR_W - 1);
+  note($sformatf("E_o2i bank %0d word %0d, first read about %0d steps into the inner half", bank, word, read_step));
+  wait_frames(captured + 1, "model job frame 0");
+  serial = jobs.size();
+  job = new_job(OP_DECODE, 0, field[0][0], 2'(field[0][1]));
+  expect_status(job, ST_PARITY);
+  post(job);
+  job = model_job(field[1], 1);
+  post(job);
+  wait_fetch(serial);
+  flip_cycle = jobs[serial].fetch_cycle + span[1] - FLIP_LEAD;
+  if (cycle > flip_cycle) fail("flip time already past");
+  while (cycle < flip_cycle) @(posedge clk);
+  flip_stored_bit(MEM_EXT_O2I, 0, bank, word, position);
+  wait_done(serial);
+  wait_fetch(serial + 1);
+  check_recovery("E_o2i parity", flip_cycle, serial);
+  reap(2);
+  expect_error(ERR_SRC_PARITY, 8'(MEM_EXT_O2I), jobs[serial].index, parity_address(0, bank, word));
+  reg_expect(REG_ERR_COUNT, 0, 32'h7, "error log after the E_o2i entry");
+  reg_expect(REG_IRQ_STATUS, 32'h13, 32'h13, "IRQ_STATUS after the E_o2i parity error");
+  reg_write(REG_IRQ_STATUS, 32'h1f);
+
+  // Frame buffers: flip a bit of each of the next two frames before its job starts
+  for (int round = 0; round < 2; round++) begin
+    wait_frames(captured + 3 + round, "frame after the model job frames");
+    buffer = (captured + 2 + round) % 2;
+    bank = $urandom_range(S - 1);
+    word = $urandom_range(slot_n(0) / S - 1);
+    position = $urandom_range(LLR_W - 1);
+    flip_stored_bit(MEM_FRAME, buffer, bank, word, position);
+    serial = jobs.size();
+    job = new_job(OP_DECODE, 0, 3, 2'b00);
+    expect_status(job, ST_PARITY);
+    post(job);
+    reap(1);
+    expect_error(ERR_SRC_PARITY, 8'(MEM_FRAME), jobs[serial].index, parity_address(buffer, bank, word));
+    reg_expect(REG_IRQ_STATUS, 32'h13, 32'h13, "IRQ_STATUS after the frame-buffer parity error");
+    reg_write(REG_IRQ_STATUS, 32'h1f);
+  end
+
+  note("a decode after the frame-buffer errors");
+  job = decode_job(2);
+  post(job);
+  reap(1);
+  reg_expect(REG_ERR_COUNT, 0, 32'h7, "error log after the frame-buffer entries");
+  reg_expect(REG_STAT_BASE + 12'h0C, 3, '1, "STAT_PARITY");
 endtask
 
 // Model cases
