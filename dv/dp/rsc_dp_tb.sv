@@ -7,7 +7,14 @@ module rsc_dp_tb;
 
   localparam int unsigned MAX_N = N_MAX;
   localparam int unsigned MEM_LATENCY = 40;
-  localparam int unsigned MAX_CYCLES = 2_000_000;
+  localparam int unsigned WATCHDOG_SLACK = 5_000;
+  localparam int unsigned WATCHDOG_HALF = 200;
+  localparam int unsigned WATCHDOG_FACTOR = 4;
+
+  // Error log address fields of the interface specification
+  localparam int unsigned ERR_BANK_LSB = 16;
+  localparam int unsigned ERR_BUFFER_LSB = 20;
+  localparam int unsigned DEC_FLIP_WORD = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,6 +41,13 @@ module rsc_dp_tb;
   int flip_iteration = 0;
   int bus_error_beat = -1;
   int abort_cycle = -1;
+  int abort_iteration = 0;
+  int abort_delay = 0;
+  int dec_flip_iteration = 0;
+  bit kill_parity = 1'b0;
+  int kill_parity_count = 0;
+  mem_id_e exp_err_mem = MEM_FRAME;
+  logic [AXI_ADDR_W-1:0] exp_err_addr = '0;
   int jobs = 1;
   string gen_args;
   int errors = 0;
@@ -156,6 +170,13 @@ module rsc_dp_tb;
     llr.rd_valid <= llr.rd_en;
     llr.rd_parity_err <= 1'b0;
     llr.rd_err_bank <= '0;
+
+    // Fail the reads issued in the clock of a stop kill, which the decoder must discard
+    if (kill_parity && rst_n && job.stop && llr.rd_en && dut.feed_kill) begin
+      llr.rd_parity_err <= 1'b1;
+      kill_parity_count <= kill_parity_count + 1;
+    end
+
     if (llr.rd_en) begin
       for (int b = 0; b < S; b++) begin
         llr.rd_llr[b] <= chan[b*w+int'(llr.rd_offset)];
@@ -381,15 +402,41 @@ module rsc_dp_tb;
         begin
       $display("[%0t] flipping a bit of E_o2i bank 0 word 0", $time);
       dut.u_e_o2i.g_bank[0].u_ram.flip_bit(0, 0);
+      exp_err_mem = MEM_EXT_O2I;
+      exp_err_addr = '0;
       flip_iteration = 0;
     end
   end
 
-  // Watchdog
+  // Flip a decision bit of the last bank once its outer half has written it
   always @(posedge clk) begin
-    if (cycle > MAX_CYCLES) begin
-      $display("FAIL: watchdog after %0d cycles", cycle);
-      $finish;
+    if (rst_n && dec_flip_iteration > 0 && dut.pass_start &&
+        int'(dut.u_iter_ctrl.pass_iteration) == dec_flip_iteration) begin
+      int buffer;
+      buffer = dec_flip_iteration % 2;
+      $display("[%0t] flipping a bit of decision buffer %0d bank %0d word %0d", $time, buffer,
+               S - 1, DEC_FLIP_WORD);
+      if (buffer == 0) begin
+        dut.u_dec_mem.g_buffer[0].g_bank[S-1].u_ram.flip_bit(DEC_FLIP_WORD, 0);
+      end else begin
+        dut.u_dec_mem.g_buffer[1].g_bank[S-1].u_ram.flip_bit(DEC_FLIP_WORD, 0);
+      end
+      exp_err_mem = MEM_DECISION;
+      exp_err_addr = (AXI_ADDR_W'(buffer) << ERR_BUFFER_LSB) |
+          (AXI_ADDR_W'(S - 1) << ERR_BANK_LSB) | AXI_ADDR_W'(DEC_FLIP_WORD);
+      dec_flip_iteration = 0;
+    end
+  end
+
+  // Watchdog sized from the job, generous so that only a hang trips it
+  longint unsigned start_cycle = 0;
+  longint unsigned watchdog_cycles = longint'(WATCHDOG_SLACK);
+
+  always @(posedge clk) begin
+    if (cycle - start_cycle > watchdog_cycles) begin
+      $display("FAIL: watchdog after %0d cycles of the job, limit %0d", cycle - start_cycle,
+               watchdog_cycles);
+      $fatal(1, "watchdog");
     end
   end
 
@@ -397,7 +444,6 @@ module rsc_dp_tb;
   initial begin
     int words[$];
     int fd;
-    longint unsigned start_cycle;
     logic [63:0] item;
     logic [63:0] expected_words[$];
     int status_expected;
@@ -411,6 +457,10 @@ module rsc_dp_tb;
     void'($value$plusargs("flip_iter=%d", flip_iteration));
     void'($value$plusargs("bus_error_beat=%d", bus_error_beat));
     void'($value$plusargs("abort_cycle=%d", abort_cycle));
+    void'($value$plusargs("abort_iter=%d", abort_iteration));
+    void'($value$plusargs("abort_delay=%d", abort_delay));
+    void'($value$plusargs("dec_flip_iter=%d", dec_flip_iteration));
+    kill_parity = $test$plusargs("kill_parity");
     void'($value$plusargs("jobs=%d", jobs));
     void'($urandom(seed));
 
@@ -444,6 +494,11 @@ module rsc_dp_tb;
     $display("[%0t] K %0d N %0d W %0d S %0d, max_iter %0d, stop mask %0d", $time, k, n, w, S,
              max_iter, stop_mask);
 
+    // Allow a multiple of the expected cycles, two halves of W steps per iteration and the pass
+    watchdog_cycles = longint'(WATCHDOG_FACTOR * (int'(max_iter) * (2 * w + WATCHDOG_HALF) + k) +
+                               WATCHDOG_SLACK);
+    $display("[%0t] watchdog at %0d cycles a job", $time, watchdog_cycles);
+
     // Configure the job
     out_addr = 64'h1000 - 64'h40;
     job.start = 1'b0;
@@ -476,6 +531,18 @@ module rsc_dp_tb;
           if (abort_cycle >= 0 && run == 0) begin
             repeat (abort_cycle) @(posedge clk);
             $display("[%0t] abort request", $time);
+            job.stop <= 1'b1;
+          end
+
+          // Abort early in the inner half of the chosen iteration, while the previous pass still
+          // drains, because a parity error that arrives after the drain is never recorded
+          if (abort_iteration > 0 && run == 0) begin
+            do begin
+              @(posedge clk);
+            end while (!(dut.inner_start && int'(dut.u_iter_ctrl.iteration) == abort_iteration));
+            repeat (abort_delay) @(posedge clk);
+            $display("[%0t] abort request in the inner half of iteration %0d", $time,
+                     abort_iteration);
             job.stop <= 1'b1;
           end
         end
@@ -517,19 +584,36 @@ module rsc_dp_tb;
           fail("a word past the output was written");
         end
         $display("[%0t] %0d output words compared", $time, expected_words.size());
-      end else if (status_expected == ST_PARITY && job.done_err_mem != MEM_EXT_O2I) begin
-        fail($sformatf("parity error names memory %0d", job.done_err_mem));
+      end else if (status_expected == ST_PARITY) begin
+        if (job.done_err_mem != exp_err_mem) begin
+          fail($sformatf(
+               "parity error names memory %0d, expected %0d", job.done_err_mem, exp_err_mem));
+        end
+        if (job.done_err_addr != exp_err_addr) begin
+          fail($sformatf("parity error address %h, expected %h", job.done_err_addr, exp_err_addr));
+        end
+        $display("[%0t] parity error in memory %0d at %h", $time, job.done_err_mem,
+                 job.done_err_addr);
       end
       if (outstanding != 0) fail("writes outstanding at done");
     end
 
     repeat (50) @(posedge clk);
+
+    // Make sure the injected faults took effect
+    if (kill_parity) begin
+      $display("[%0t] %0d frame reads failed while killed", $time, kill_parity_count);
+      if (kill_parity_count == 0) fail("no frame read was issued while the feed was killed");
+    end
+    if (dec_flip_iteration > 0) fail("the decision bit was never flipped");
+
     if (errors == 0) begin
       $display("PASS: %0d halves checked", halves_checked);
+      $finish;
     end else begin
       $display("FAIL: %0d errors", errors);
+      $fatal(1, "test failed");
     end
-    $finish;
   end
 
 endmodule

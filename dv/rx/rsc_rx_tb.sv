@@ -16,6 +16,7 @@ module rsc_rx_tb
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic rst_n_q = 1'b0;
+  logic reset_q = 1'b0;
 
   logic s_tvalid[NUM_CH];
   logic s_tready[NUM_CH];
@@ -103,6 +104,7 @@ module rsc_rx_tb
   longint unsigned cycle;
   int unsigned stall_cycles;
   int unsigned first_cycle_checks;
+  int unsigned reset_event_checks;
   bit resetting;
   bit armed;
   int unsigned straddle_cycles;
@@ -111,6 +113,8 @@ module rsc_rx_tb
   bit matched[$];
   bit loss_before[$];
   int unsigned garbage;
+  int unsigned exp_flywheel_events;
+  int unsigned exp_loss_events;
 
   function automatic void fail(string message);
     errors++;
@@ -225,6 +229,7 @@ module rsc_rx_tb
       accepted[c] <= s_tvalid[c] && s_tready[c];
     end
     rst_n_q <= rst_n;
+    reset_q <= !rst_n;
   end
 
   // Drive one channel: idle cycles, then hold the symbol until it is taken
@@ -408,6 +413,23 @@ module rsc_rx_tb
       if (!s_tready[CH_A]) fail("no transfer in the first cycle after reset");
     end
     if (rst_n && s_tvalid[CH_A] && !s_tready[CH_A]) stall_cycles++;
+
+    // Check the flopped events are quiet in reset
+    if (reset_q) begin
+      reset_event_checks++;
+      if (cfg.ev_frame || cfg.ev_flywheel || cfg.ev_slip || cfg.ev_loss || cfg.ev_inverted ||
+          cfg.ev_deskew)
+        fail($sformatf(
+             "event pulse in reset: frame %0d flywheel %0d slip %0d loss %0d inverted %0d deskew %0d",
+             cfg.ev_frame,
+             cfg.ev_flywheel,
+             cfg.ev_slip,
+             cfg.ev_loss,
+             cfg.ev_inverted,
+             cfg.ev_deskew
+             ));
+    end
+
     if (paused) begin
       pause_checks++;
       if (s_tready[CH_A] || s_tready[CH_B]) fail("symbol taken while the receive path is disabled");
@@ -470,6 +492,7 @@ module rsc_rx_tb
     cfg.rx_slot_valid = 1'b1;
     errors = 0;
     received = 0;
+    reset_event_checks = 0;
     cycle = 0;
     garbage = 0;
     match_ptr = 0;
@@ -519,7 +542,9 @@ module rsc_rx_tb
     $display("rsc_rx_tb: %0d cycles, %0d source stall cycles, %0d first-cycle checks", cycle,
              stall_cycles, first_cycle_checks);
     $display("rsc_rx_tb: %0d cycles waiting for a buffer inside a marker", straddle_cycles);
+    $display("rsc_rx_tb: %0d cycles checked for quiet events in reset", reset_event_checks);
     if (first_cycle_checks == 0) fail("no transfer was offered in the first cycle after reset");
+    if (reset_event_checks == 0) fail("no cycle was checked for quiet events in reset");
     if (p_delay >= 1000 && ev_count[6] == 0) fail("the store never applied back-pressure");
     if (p_jitter != 0 && straddle_cycles == 0) fail("no marker straddled a buffer swap");
     if (p_pause != 0 && pause_checks == 0) fail("the receive path was never disabled");
@@ -531,6 +556,22 @@ module rsc_rx_tb
       if (good * 100 < p_trials * 99) fail("sync recovery below 99 %");
     end else if (received < exp_loss.size() && errors == 0) begin
       fail($sformatf("%0d of %0d records received", received, exp_loss.size()));
+    end
+
+    // Compare the event counts with the expected records, unless a reset cut the stream
+    if (p_trials == 0 && p_reset_at == 32'hFFFF_FFFF) begin
+      exp_flywheel_events = 0;
+      exp_loss_events = 0;
+      for (int i = 0; i < exp_loss.size(); i++) begin
+        if (exp_loss[i]) exp_loss_events++;
+        else if (exp_flywheel[i]) exp_flywheel_events++;
+      end
+      $display("rsc_rx_tb: expected events flywheel %0d loss %0d", exp_flywheel_events,
+               exp_loss_events);
+      if (ev_count[1] != exp_flywheel_events)
+        fail($sformatf("%0d flywheel events, expected %0d", ev_count[1], exp_flywheel_events));
+      if (ev_count[3] != exp_loss_events)
+        fail($sformatf("%0d loss events, expected %0d", ev_count[3], exp_loss_events));
     end
     if (errors == 0) begin
       $display("PASS rsc_rx_tb %s", out_dir);
