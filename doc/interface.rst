@@ -424,7 +424,9 @@ Word    Bits     Field           Description
 
 Both addresses must be multiples of 8, else the job completes with DESC_ERR. Information bit ``i`` is bit ``i mod 64``
 of 64-bit word ``i div 64``. A DECODE job writes the ``K - L`` data bits, without the CRC, as ``ceil((K - L) / 64)``
-words with the unused high bits of the last word 0. An ENCODE job reads the same layout from ``in_addr``, appends the
+words with the unused high bits of the last word 0. The words are written after every iteration, each pass over the
+decisions overwriting the last, so the buffer holds the final decisions only once the completion has been written. An
+ENCODE job reads the same layout from ``in_addr``, appends the
 CRC and streams the frame to the modulator (``max_iter`` and ``stop`` are not checked for ENCODE).
 
 A completion is 16 bytes, two little-endian 64-bit words.
