@@ -21,6 +21,8 @@ module rsc_regfile_chk
     input logic      [              NUM_SLOTS-1:0] slot_committed,
     input logic                                    outer_pending,
     input logic                                    inner_pending,
+    input logic                                    outer_load,
+    input logic                                    inner_load,
     input edge_t     [              EDGES_MAX-1:0] outer_rows,
     input edge_t     [              EDGES_MAX-1:0] inner_rows,
     input trellis_t                                trellis_outer,
@@ -135,6 +137,17 @@ module rsc_regfile_chk
       (inner_pending && inner_pending_q) |-> !inner_rows_moved)
   else $error("inner rows changed while a commit is pending");
 
+  // Load pulses only end a pending commit
+  a_outer_load_ends_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outer_load |-> (outer_pending_q && !outer_pending))
+  else $error("outer table load without a pending commit");
+
+  a_inner_load_ends_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inner_load |-> (inner_pending_q && !inner_pending))
+  else $error("inner table load without a pending commit");
+
   // Tables change only between jobs
   a_outer_between_jobs :
   assert property (@(posedge clk) disable iff (!rst_n) outer_moved |-> !job_active_q)
@@ -169,6 +182,8 @@ bind rsc_regfile rsc_regfile_chk u_regfile_chk (
     .slot_committed(slot_committed),
     .outer_pending(outer_pending),
     .inner_pending(inner_pending),
+    .outer_load(outer_load),
+    .inner_load(inner_load),
     .outer_rows(outer_rows),
     .inner_rows(inner_rows),
     .trellis_outer(trellis_outer),

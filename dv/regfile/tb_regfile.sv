@@ -427,6 +427,13 @@ module tb_regfile #(
     apb_write(REG_ABORT, 32'h8000_4321);
     tick(2);
     check(abort_pulses == 1 && abort_index_seen == 16'h4321, "ABORT pulse with its index");
+
+    // Send an index with bit 15 set. Rings stop at 2^15 entries, so the engine must see the whole
+    // index and match no job with it.
+    apb_write(REG_ABORT, 32'h8000_C321);
+    tick(2);
+    check(abort_pulses == 2 && abort_index_seen == 16'hC321, $sformatf(
+          "ABORT pulse with index bit 15 set carries 0x%04h, expected 0xc321", abort_index_seen));
     apb_write(REG_HALT_CLEAR, 32'h1);
     tick(2);
     check(halt_clear_pulses == 0, "HALT_CLEAR while not halted has no effect");

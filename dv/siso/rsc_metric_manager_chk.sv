@@ -15,7 +15,9 @@ module rsc_metric_manager_chk
     input pm_t [M_MAX-1:0] survivor,
     input pm_t [M_MAX-1:0] next_metric,
     input pm_t [M_MAX-1:0] metric,
-    input pm_t mu
+    input pm_t mu,
+    input logic flush_step,
+    input logic read_valid
 );
 
   localparam int unsigned COUNT_W = 4;
@@ -44,6 +46,17 @@ module rsc_metric_manager_chk
       end
     end
   end
+
+  // Check that every read follows a step or a flush clock
+  logic advanced_q;
+
+  always_ff @(posedge clk) begin
+    advanced_q <= acs_valid || flush_step;
+  end
+
+  a_read_after_step :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> advanced_q)
+  else $error("read of the best state without a step or flush clock before it");
 
   for (genvar q = 0; q < M_MAX; q++) begin : g_state
     // Check that normalization keeps every difference to state 0
@@ -86,5 +99,7 @@ bind rsc_metric_manager rsc_metric_manager_chk u_metric_manager_chk (
     .survivor     (survivor),
     .next_metric  (next_metric),
     .metric       (metric),
-    .mu           (mu)
+    .mu           (mu),
+    .flush_step   (flush_step),
+    .read_valid   (read_valid)
 );
