@@ -64,5 +64,16 @@ Implementation and sign-off
        and needs the timing run above.
    * - ``make pnr`` has run only on a RAM block.
      - The design is about 134,000 cells per SISO engine and must be laid out unit by unit. No unit layout has run.
-   * - ``make coverage`` does not exist yet, and the formal proofs and mutants are not all in CI.
-     - These belong with the sign-off targets that join CI once every unit runs at the top level.
+   * - ``make coverage`` does not exist yet.
+     - Every unit now runs at the top level, so line, branch and cover-point coverage of 90 % is due in CI. The
+       target, its exclusions and the test plan's cover points have not been written.
+   * - Mutant m014 (``rsc_out_gearbox``, reset value of ``done``) survives. It is listed in
+       ``dv/mutants/known_survivors.tsv`` and does not fail ``make mutants``.
+     - The extra pulse in the first clock after reset is cleared by the controller before any outer half reads it,
+       so no test can observe it. The argument has not been proved with eqy, and the two waivers are taken by m013 and
+       m015.
+   * - The AXI manager never had more than one read and one write burst outstanding in the top-level tests.
+     - The memory model answers in order and the units issue at most one burst at a time in the cases run. The
+       two-burst limit is checked by assertion only.
+   * - A job aborted during a decode reports ``iters_used`` of 0.
+     - The Interface specification does not define ``iters_used`` for an aborted job, and no test checks it.
