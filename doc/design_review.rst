@@ -47,7 +47,7 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
      - Jobs run one at a time and the end-of-job pass runs at 64 bits per clock. The budget carries about 300 clocks a
        job and still meets the throughput targets.
      - ``ctrl_errors`` (bound measured for every stop cause), ``top_abort``, ``top_bus_err_data``, ``top_parity``,
-       ``top_throughput_large``, ``top_throughput_small``
+       ``dp_abort_inner``, ``top_throughput_large``, ``top_throughput_small``
    * - 5
      - A full completion ring had no head register, so completions could overwrite unreaped entries, and an error
        response to a completion write halted the rings without bound and without an entry.
@@ -69,7 +69,8 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
      - high
      - Every engine writes whole words into its own decision bank from word 0, and the output packer realigns the
        segments.
-     - ``dp_k8192_r12``, ``dp_k64_r12`` (parity checked), the one-writer assertion on the decision memory
+     - ``dp_k8192_r12``, ``dp_k64_r12`` (parity checked), ``dp_parity_dec``, the one-writer assertion on the decision
+       memory
    * - 8
      - A table exported with the newest bit at the MSB failed the convention check, so every job on it completed
        DESC_ERR.

@@ -40,6 +40,8 @@ You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with Nu
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which is lint, test on both builds, elab, formal and mutants |
 
+The full design is far past 40,000 cells (about 134,000 cells per SISO engine), so `make pnr` lays it out one unit at a time from the one config in `syn/config.mk` and the one SDC in `syn/rsc.sdc`, with `DESIGN` naming the unit and `DESIGN_PARAMS` its parameters. Only a RAM block has been laid out so far.
+
 Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run logs in `build/<BUILD>/<test>/`.
 
 ## Adding files and tests
@@ -66,9 +68,9 @@ Figures measured in this tree, with the command that measured each. A target is 
 | Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (99,994 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
 | Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | -0.006 dB (fixed point 2.023 dB, floating point 2.029 dB, about 0.02 dB statistical uncertainty) | `make model` |
 | Relock at the next marker after a slip of 1 to 7 symbols, at Eb/N0 = 2.02 dB | 99 % of trials | 100.00 % of 1,000 trials | `make test BUILD=small TEST=sync_slip SEED=11` |
-| Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 63 in the top-level error tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl` |
+| Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 195 in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
-| Mutants killed | 30, at most 2 waived | MUTANTS_RESULT | `make mutants` |
+| Mutants | 30 killed or proved equivalent, at most 2 waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor listed in the known issues | `make mutants` |
 | Worst setup slack at the slow corner, 64 MHz | 0 ns or more | not measured, see known issues | `make synth` |
 | Routed design, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | not run, see known issues | `make pnr` |
 
