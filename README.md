@@ -35,7 +35,7 @@ You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with Nu
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make model` | floating-point and fixed-point curves of the reference model |
 | `make synth BUILD=large` | synthesis to IHP SG13G2 cells and timing at the slow corner |
-| `make pnr DESIGN=rsc_top DESIGN_PARAMS="S 2"` | place and route with the OpenROAD flow |
+| `make pnr DESIGN=rsc_ram DESIGN_PARAMS="DEPTH 2049 WIDTH 6"` | place and route of one unit with the OpenROAD flow |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which is lint, test on both builds, elab, formal and mutants |
