@@ -64,6 +64,9 @@ Implementation and sign-off
        and needs the timing run above.
    * - ``make pnr`` has run only on a RAM block.
      - The design is about 134,000 cells per SISO engine and must be laid out unit by unit. No unit layout has run.
+   * - CI takes about 25 minutes on an 8-core machine (``bash .ci/run``), against an aim of ten.
+     - The two builds' tests already run side by side and compile unoptimised. Most of the time goes to compiling the
+       large build's testbenches and to the mutants, each of which compiles a copy of the design.
    * - ``make coverage`` does not exist yet.
      - Every unit now runs at the top level, so line, branch and cover-point coverage of 90 % is due in CI. The
        target, its exclusions and the test plan's cover points have not been written.
