@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified against one transaction-level reference model, written in Python and NumPy from the Decoding
+Every test checks the block against one transaction-level reference model, written in Python and NumPy from the Decoding
 algorithm and the Interface specification without reference to the RTL. The model encodes, adds seeded noise, quantises
 both channels and decodes on the same segment schedule as the hardware. Its vector writer produces the inputs and the
 expected outputs of every testbench, so no expected value is taken from the design.
