@@ -18,6 +18,8 @@ WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 KNOWN = os.path.join(ROOT, "dv", "mutants", "known_survivors.tsv")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 EQY_SECONDS = 900
+MAX_WAIVERS = 2
+SLACK_SECONDS = 1800
 
 
 def prove_equivalent(mutant_id, script, out):
@@ -36,21 +38,20 @@ def prove_equivalent(mutant_id, script, out):
     if code != 0:
         return "eqy failed", f"{script} exited with {code}, see {log}"
     return "equivalent", f"proved by {script}"
-MAX_WAIVERS = 2
-SLACK_SECONDS = 1800
 
 
-def read_waivers(path=WAIVERS):
-    waivers = {}
+def read_notes(path):
+    """Mutant ids with their notes, from one of the id lists beside the table."""
+    notes = {}
     if not os.path.exists(path):
-        return waivers
+        return notes
     with open(path) as handle:
         for line in handle:
             if line.startswith("#") or not line.strip():
                 continue
             fields = line.rstrip("\n").split(None, 1)
-            waivers[fields[0]] = fields[1] if len(fields) > 1 else ""
-    return waivers
+            notes[fields[0]] = fields[1] if len(fields) > 1 else ""
+    return notes
 
 
 def test_builds():
@@ -138,9 +139,9 @@ def main():
               "dv/mutants/draw_mutants.py")
         return 1
     rows = read_table()
-    waivers = read_waivers()
-    known = read_waivers(KNOWN)
-    equivalent = read_waivers(EQUIVALENT)
+    waivers = read_notes(WAIVERS)
+    known = read_notes(KNOWN)
+    equivalent = read_notes(EQUIVALENT)
     if len(waivers) > MAX_WAIVERS:
         print(f"FAIL: {len(waivers)} waived mutants, at most {MAX_WAIVERS} are allowed")
         return 1
