@@ -32,6 +32,12 @@ module rsc_htu
     return ((q >> 1) | (1 << (memory - 1))) & (M_MAX - 1);
   endfunction
 
+  // A state outside a smaller trellis is never read, so it keeps the full trellis predecessor
+  // and a state at or above M_MAX / 2 needs no select over nu
+  function automatic logic pred1_moves(int unsigned q, int unsigned memory);
+    return q < (1 << memory) && pred1(q, memory) != pred1(q, NU_MAX);
+  endfunction
+
   // Hold the decision rows, stage 0 newest
   decision_t [M_MAX-1:0][TB_DEPTH-1:0] decision;
 
@@ -46,12 +52,12 @@ module rsc_htu
     assign row0 = decision[q>>1];
 
     always_comb begin
-      unique case (nu)
-        NU_W'(1): row1 = decision[pred1(q, 1)];
-        NU_W'(2): row1 = decision[pred1(q, 2)];
-        NU_W'(3): row1 = decision[pred1(q, 3)];
-        default:  row1 = decision[pred1(q, 4)];
-      endcase
+      row1 = decision[pred1(q, NU_MAX)];
+      for (int memory = 1; memory < NU_MAX; memory++) begin
+        if (pred1_moves(q, memory) && nu == NU_W'(memory)) begin
+          row1 = decision[pred1(q, memory)];
+        end
+      end
     end
 
     // Compare the two incoming paths

@@ -43,6 +43,12 @@ module rsc_metric_manager
     return ((q >> 1) | (1 << (memory - 1))) & (M_MAX - 1);
   endfunction
 
+  // A state outside a smaller trellis is never read, so it keeps the full trellis predecessor
+  // and a state at or above M_MAX / 2 needs no select over nu
+  function automatic logic pred1_moves(int unsigned q, int unsigned memory);
+    return q < (1 << memory) && pred1(q, memory) != pred1(q, NU_MAX);
+  endfunction
+
   // Mask the states outside the trellis
   logic [M_MAX-1:0] active;
   state_t state_mask;
@@ -144,12 +150,12 @@ module rsc_metric_manager
     pm_t gap;
 
     always_comb begin
-      unique case (nu)
-        NU_W'(1): pred1_metric = read_metric[pred1(q, 1)];
-        NU_W'(2): pred1_metric = read_metric[pred1(q, 2)];
-        NU_W'(3): pred1_metric = read_metric[pred1(q, 3)];
-        default:  pred1_metric = read_metric[pred1(q, 4)];
-      endcase
+      pred1_metric = read_metric[pred1(q, NU_MAX)];
+      for (int memory = 1; memory < NU_MAX; memory++) begin
+        if (pred1_moves(q, memory) && nu == NU_W'(memory)) begin
+          pred1_metric = read_metric[pred1(q, memory)];
+        end
+      end
     end
 
     always_comb begin

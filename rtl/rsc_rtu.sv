@@ -25,6 +25,12 @@ module rsc_rtu
     return ((q >> 1) | (1 << (memory - 1))) & (M_MAX - 1);
   endfunction
 
+  // A state outside a smaller trellis is never read, so it keeps the full trellis predecessor
+  // and a state at or above M_MAX / 2 needs no select over nu
+  function automatic logic pred1_moves(int unsigned q, int unsigned memory);
+    return q < (1 << memory) && pred1(q, memory) != pred1(q, NU_MAX);
+  endfunction
+
   // Hold the reliability rows per bit, stage 0 newest
   rel_t [BITS-1:0][M_MAX-1:0][TB_DEPTH-1:0] reliability;
   logic [BITS-1:0] bit_enable;
@@ -46,12 +52,12 @@ module rsc_rtu
       assign row0   = reliability[b][q>>1];
 
       always_comb begin
-        unique case (nu)
-          NU_W'(1): row1 = reliability[b][pred1(q, 1)];
-          NU_W'(2): row1 = reliability[b][pred1(q, 2)];
-          NU_W'(3): row1 = reliability[b][pred1(q, 3)];
-          default:  row1 = reliability[b][pred1(q, 4)];
-        endcase
+        row1 = reliability[b][pred1(q, NU_MAX)];
+        for (int memory = 1; memory < NU_MAX; memory++) begin
+          if (pred1_moves(q, memory) && nu == NU_W'(memory)) begin
+            row1 = reliability[b][pred1(q, memory)];
+          end
+        end
       end
 
       // Update every stage from the survivor and competitor rows
