@@ -60,25 +60,29 @@ module rsc_rtu
         end
       end
 
-      // Update every stage from the survivor and competitor rows
+      // Update every stage from the survivor and competitor rows. One saturating add covers both
+      // rules, with the competitor term set to 0 where the decisions differ and to 63 under the
+      // Hagenauer rule where they agree.
       always_comb begin
         rel_t survivor;
         rel_t competitor;
+        rel_t addend;
         logic [REL_W:0] sum;
         rel_t bound;
 
         next_row[0] = differ[0] ? xchg_delta[q] : rel_t'(REL_MAX);
         for (int k = 1; k < TB_DEPTH; k++) begin
-          survivor = xchg_win[q] ? row1[k-1] : row0[k-1];
+          survivor   = xchg_win[q] ? row1[k-1] : row0[k-1];
           competitor = xchg_win[q] ? row0[k-1] : row1[k-1];
-          sum = {1'b0, xchg_delta[q]} + {1'b0, competitor};
           if (differ[k]) begin
-            bound = xchg_delta[q];
+            addend = '0;
           end else if (rule == RULE_BATTAIL) begin
-            bound = sum[REL_W] ? rel_t'(REL_MAX) : sum[REL_W-1:0];
+            addend = competitor;
           end else begin
-            bound = rel_t'(REL_MAX);
+            addend = rel_t'(REL_MAX);
           end
+          sum = {1'b0, xchg_delta[q]} + {1'b0, addend};
+          bound = sum[REL_W] ? rel_t'(REL_MAX) : sum[REL_W-1:0];
           next_row[k] = (bound < survivor) ? bound : survivor;
         end
       end
