@@ -60,15 +60,15 @@ module rsc_rtu
         end
       end
 
-      // Update every stage from the survivor and competitor rows. One saturating add covers both
-      // rules, with the competitor term set to 0 where the decisions differ and to 63 under the
-      // Hagenauer rule where they agree.
+      // Update every stage from the survivor and competitor rows. One add covers both rules,
+      // with the competitor term set to 0 where the decisions differ and to 63 under the
+      // Hagenauer rule where they agree. The sum is compared unsaturated, because a sum above 63
+      // exceeds every survivor reliability and loses the minimum either way.
       always_comb begin
         rel_t survivor;
         rel_t competitor;
         rel_t addend;
-        logic [REL_W:0] sum;
-        rel_t bound;
+        logic [REL_W:0] bound;
 
         next_row[0] = differ[0] ? xchg_delta[q] : rel_t'(REL_MAX);
         for (int k = 1; k < TB_DEPTH; k++) begin
@@ -81,9 +81,8 @@ module rsc_rtu
           end else begin
             addend = rel_t'(REL_MAX);
           end
-          sum = {1'b0, xchg_delta[q]} + {1'b0, addend};
-          bound = sum[REL_W] ? rel_t'(REL_MAX) : sum[REL_W-1:0];
-          next_row[k] = (bound < survivor) ? bound : survivor;
+          bound = {1'b0, xchg_delta[q]} + {1'b0, addend};
+          next_row[k] = (bound < {1'b0, survivor}) ? bound[REL_W-1:0] : survivor;
         end
       end
 
