@@ -31,7 +31,7 @@ help:
 	@echo "make test BUILD=large|small [TEST=name] [SEED=n]"
 	@echo "make elab                  Yosys latch, loop and driver checks on both builds"
 	@echo "make model                 reference model curves"
-	@echo "make synth [BUILD=...]     synthesis to IHP SG13G2 cells and timing at the slow corner"
+	@echo "make synth [BUILD=...]     synthesis to IHP SG13G2 cells, area by unit and timing at the slow corner"
 	@echo "make pnr [DESIGN=...]      OpenROAD flow from syn/config.mk"
 	@echo "make formal                SymbiYosys proofs"
 	@echo "make mutants               run every enabled mutant"
@@ -73,17 +73,20 @@ model:
 	PYTHONPATH=model python3 -m rsc_model.curves $(MODEL_ARGS)
 
 # Synthesis and timing
+SYNTH_DIR = $(OUT)/synth/$(BUILD)
 synth:
-	@mkdir -p $(OUT)/synth/$(BUILD)
-	@echo "synth: yosys, build $(BUILD), top $(TOP), log $(OUT)/synth/$(BUILD)/yosys.log"
-	SYNTH_TOP=$(TOP) SYNTH_PARAMS="$(TOP_PARAMS)" \
-		SYNTH_FILELIST=rtl/rsc_$(BUILD).f SYNTH_OUT=$(OUT)/synth/$(BUILD) \
-		PLATFORM_DIR=$(PLATFORM_DIR) FLOW_HOME=$(FLOW_HOME) yosys -l $(OUT)/synth/$(BUILD)/yosys.log \
-		-c syn/synth.tcl | grep --line-buffered -E "^[0-9]+\. Executing"
-	@grep -A60 "Printing statistics" $(OUT)/synth/$(BUILD)/yosys.log | grep -E "cells|Chip area" | tail -3
-	@echo "synth: OpenSTA at the slow corner, report $(OUT)/synth/$(BUILD)/timing.rpt"
-	SYNTH_TOP=$(TOP) SYNTH_OUT=$(OUT)/synth/$(BUILD) PLATFORM_DIR=$(PLATFORM_DIR) \
-		sta -no_init -exit syn/sta.tcl | tee $(OUT)/synth/$(BUILD)/timing.rpt
+	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/area.json $(SYNTH_DIR)/timing.rpt $(SYNTH_DIR)/failing_endpoints.rpt
+	@echo "synth: yosys, build $(BUILD), top $(TOP), log $(SYNTH_DIR)/yosys.log"
+	SYNTH_TOP=$(TOP) SYNTH_PARAMS="$(TOP_PARAMS)" SYNTH_FILELIST=rtl/rsc_$(BUILD).f \
+		SYNTH_OUT=$(SYNTH_DIR) PLATFORM_DIR=$(PLATFORM_DIR) FLOW_HOME=$(FLOW_HOME) \
+		/usr/bin/time -v -o $(SYNTH_DIR)/yosys.time yosys -l $(SYNTH_DIR)/yosys.log \
+		-c syn/synth.tcl | grep --line-buffered -E "^[0-9]+\. Executing|^merge_modules"
+	@echo "synth: buffering and timing at the slow corner in OpenROAD, report $(SYNTH_DIR)/timing.rpt"
+	SYNTH_TOP=$(TOP) SYNTH_OUT=$(SYNTH_DIR) PLATFORM_DIR=$(PLATFORM_DIR) \
+		/usr/bin/time -v -o $(SYNTH_DIR)/sta.time openroad -no_init -exit syn/sta.tcl \
+		> $(SYNTH_DIR)/timing.rpt
+	python3 scripts/synth_report.py --dir $(SYNTH_DIR) --top $(TOP) | tee $(SYNTH_DIR)/summary.rpt
 
 # Place and route with the stock flow
 DESIGN ?= rsc_top

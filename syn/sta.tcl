@@ -2,11 +2,33 @@
 
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
+set platform $::env(PLATFORM_DIR)
 
-read_liberty $::env(PLATFORM_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-foreach lib [glob $::env(PLATFORM_DIR)/lib/RM_IHPSG13_1P_*_slow_1p08V_125C.lib] {
-  read_liberty $lib
+# Read the cell and macro views
+# The macro liberty files give max_capacitance in farads under a pF unit, which the resizer
+# rejects as zero. Copies with the value in pF are read instead, as in the flow config.
+read_lef $platform/lef/sg13g2_tech.lef
+read_lef $platform/lef/sg13g2_stdcell.lef
+foreach lef [glob $platform/lef/RM_IHPSG13_1P_*.lef] {
+  read_lef $lef
 }
+read_liberty $platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+file mkdir $out/sram_lib
+foreach lib [glob $platform/lib/RM_IHPSG13_1P_*_slow_1p08V_125C.lib] {
+  set handle [open $lib]
+  set text [read $handle]
+  close $handle
+  if {[regsub -all {max_capacitance\s*:\s*"6.4e-14"} $text {max_capacitance : 0.064} text] == 0} {
+    error "no max_capacitance of 6.4e-14 in $lib"
+  }
+  set copy $out/sram_lib/[file tail $lib]
+  set handle [open $copy w]
+  puts -nonewline $handle $text
+  close $handle
+  read_liberty $copy
+}
+
+# Read the netlist and constraints
 read_verilog $out/$top.v
 link_design $top
 read_sdc [file dirname [info script]]/rsc.sdc
@@ -16,8 +38,62 @@ read_sdc [file dirname [info script]]/rsc.sdc
 # synthesis-time delay means nothing. The flow times it after placement with the same SDC.
 set_false_path -from [get_ports rst_n]
 
+# Buffer high-fanout nets and repair slew and capacitance before placement
+# Synthesis maps each module on its own, so a select that fans out across a module boundary is
+# unbuffered in the netlist. The repair adds buffer trees and sizes drivers with zero wire load,
+# and changes no logic, so a path that still fails here has too much logic for the clock.
+set_dont_use [get_lib_cells {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}]
+repair_design -pre_placement
+puts "repair done"
+
+# Path groups
+# Paths that start at a macro get their own group, because macro read data arrives late and must
+# be registered before any further logic.
+set macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+group_path -name macro_read -from $macros
+group_path -name in2out -from $data_inputs -to [all_outputs]
+group_path -name in2reg -from $data_inputs
+group_path -name reg2out -to [all_outputs]
+puts "macro instances [llength $macros]"
+
+# Summary
 puts "worst setup slack [format %.3f [sta::worst_slack -max]] ns"
 puts "worst hold slack [format %.3f [sta::worst_slack -min]] ns"
 report_tns
+
+# Worst setup paths of each group, then hold
+puts "setup paths"
 report_checks -path_delay max -group_path_count 10 -fields {slew cap fanout} -digits 3
+puts "hold paths"
 report_checks -path_delay min -group_path_count 3 -digits 3
+
+# Every failing setup endpoint, for the count by unit
+report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end -digits 3 \
+  > $out/failing_endpoints.rpt
+
+# Worst failing path into each unit
+set handle [open $out/failing_endpoints.rpt]
+set worst_in_unit [dict create]
+while {[gets $handle line] >= 0} {
+  if {[regexp {^(\S+) .* (-?[0-9.]+) \(VIOLATED\)$} $line -> pin slack]} {
+    set unit [join [lrange [split $pin /] 0 end-2] /]
+    set unit [join [lrange [split $unit /] 0 2] /]
+    if {![dict exists $worst_in_unit $unit] || $slack < [lindex [dict get $worst_in_unit $unit] 1]} {
+      dict set worst_in_unit $unit [list $pin $slack]
+    }
+  }
+}
+close $handle
+set unit_report [open $out/unit_paths.rpt w]
+close $unit_report
+dict for {unit entry} $worst_in_unit {
+  set name [string map {[ \\[ ] \\]} [lindex $entry 0]]
+  if {[string first / $name] < 0} {
+    set point [get_ports $name]
+  } else {
+    set point [get_pins $name]
+  }
+  report_checks -path_delay max -to $point -fields {fanout} -digits 3 >> $out/unit_paths.rpt
+}
+puts "end of timing report"

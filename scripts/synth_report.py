@@ -1,0 +1,255 @@
+#!/usr/bin/env python3
+"""Area and timing summary of make synth."""
+
+import argparse
+import json
+import os
+import re
+import sys
+
+MACRO_PREFIX = "RM_IHPSG13_"
+
+# Units of the report, each a module (counted once) or a list of instances of the top
+ENGINE_UNITS = [
+    ("SISO engine, one of S", "rsc_siso_engine"),
+    ("  metric manager", "rsc_metric_manager"),
+    ("  hard decision traceback (HTU)", "rsc_htu"),
+    ("  reliability update (RTU)", "rsc_rtu"),
+    ("  output calculation", "rsc_output_calc"),
+]
+TOP_UNITS = [
+    ("decoder, all engines", ["u_decoder"]),
+    ("receive path", ["u_ingress", "u_frame_sync", "u_llr_store"]),
+    ("job engine", ["u_job_engine"]),
+    ("AXI manager", ["u_axi_mgr"]),
+    ("register file", ["u_regfile"]),
+    ("encoder", ["u_encoder"]),
+]
+GROUPS = ["clk", "macro_read", "in2reg", "reg2out", "in2out"]
+WORST_PATHS = 10
+
+
+def fail(message):
+    print(f"FAIL: {message}")
+    sys.exit(1)
+
+
+def read(path):
+    if not os.path.isfile(path) or os.path.getsize(path) == 0:
+        fail(f"missing or empty report {path}")
+    with open(path) as handle:
+        return handle.read()
+
+
+class Figures:
+    def __init__(self, cells=0, area=0.0, macros=0, macro_area=0.0):
+        self.cells = cells
+        self.area = area
+        self.macros = macros
+        self.macro_area = macro_area
+
+    def add(self, other):
+        self.cells += other.cells
+        self.area += other.area
+        self.macros += other.macros
+        self.macro_area += other.macro_area
+
+
+def module_figures(stats, module):
+    key = "\\" + module
+    if key not in stats:
+        fail(f"area.json has no module {module}")
+    entry = stats[key]
+    figures = Figures()
+    try:
+        cells = int(entry["num_cells"]["count"])
+        area = float(entry["num_cells"]["area"])
+        for cell, counts in entry["num_cells_by_type"].items():
+            if cell.startswith(MACRO_PREFIX):
+                figures.macros += int(counts["count"])
+                figures.macro_area += float(counts["area"])
+    except (KeyError, TypeError, ValueError) as error:
+        fail(f"area.json entry of {module} not understood ({error})")
+    figures.cells = cells - figures.macros
+    figures.area = area - figures.macro_area
+    if figures.macros and figures.macro_area <= 0.0:
+        fail(f"macros of {module} have no area; the macro liberty views were not read")
+    return figures
+
+
+def top_instances(netlist, top):
+    match = re.search(r"^module \\?" + re.escape(top) + r"\b(.*?)^endmodule", netlist,
+                      re.MULTILINE | re.DOTALL)
+    if not match:
+        fail(f"netlist has no module {top}")
+    instances = {}
+    for cell, name in re.findall(r"^\s+\\?(\S+)\s+\\?(\S+)\s*\($", match.group(1), re.MULTILINE):
+        instances[name] = cell
+    return instances
+
+
+def parse_paths(text):
+    paths = []
+    for block in re.split(r"\n(?=Startpoint: )", text):
+        if not block.startswith("Startpoint: "):
+            continue
+        start = re.match(r"Startpoint: (\S+)", block)
+        end = re.search(r"^Endpoint: (\S+)", block, re.MULTILINE)
+        group = re.search(r"^Path Group: (\S+)", block, re.MULTILINE)
+        kind = re.search(r"^Path Type: (\S+)", block, re.MULTILINE)
+        slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", block, re.MULTILINE)
+        if not (start and end and group and kind and slack):
+            fail(f"timing path not understood: {block.splitlines()[0]}")
+        paths.append({
+            "start": start.group(1),
+            "end": end.group(1),
+            "group": group.group(1),
+            "type": kind.group(1),
+            "slack": float(slack.group(1)),
+        })
+    return paths
+
+
+def unit_of(pin):
+    parts = pin.split("/")[:-2]
+    return "/".join(parts[:3]) if parts else "(top)"
+
+
+def peak_memory(path):
+    text = read(path)
+    match = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not match:
+        fail(f"{path} has no peak memory")
+    return int(match.group(1)) / 1e6
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--top", default="rsc_top")
+    args = parser.parse_args()
+
+    # Area
+    print(f"synth_report: reading {args.dir}")
+    try:
+        stats = json.loads(read(os.path.join(args.dir, "area.json")))["modules"]
+    except (ValueError, KeyError) as error:
+        fail(f"area.json not understood ({error})")
+    netlist = read(os.path.join(args.dir, f"{args.top}.v"))
+    instances = top_instances(netlist, args.top)
+    yosys_log = read(os.path.join(args.dir, "yosys.log"))
+    if "End of script." not in yosys_log:
+        fail("yosys.log is cut")
+
+    rows = []
+    for label, module in ENGINE_UNITS:
+        rows.append((label, module, module_figures(stats, module)))
+    for label, names in TOP_UNITS:
+        figures = Figures()
+        modules = []
+        for name in names:
+            if name not in instances:
+                fail(f"netlist top has no instance {name}")
+            modules.append(instances[name])
+            figures.add(module_figures(stats, instances[name]))
+        rows.append((label, ", ".join(modules), figures))
+    total = module_figures(stats, args.top)
+    rows.append(("whole design", args.top, total))
+
+    engines = sum(1 for cell in netlist.split() if cell == "rsc_siso_engine")
+    print()
+    print(f"{'unit':34} {'module':40} {'cells':>10} {'area um2':>12} {'macros':>7} "
+          f"{'macro um2':>12}")
+    for label, module, figures in rows:
+        print(f"{label:34} {module[:40]:40} {figures.cells:>10,} {figures.area:>12,.0f} "
+              f"{figures.macros:>7} {figures.macro_area:>12,.0f}")
+    print(f"SISO engine instances in the netlist: {engines}")
+    print(f"total area, cells and macros: {(total.area + total.macro_area) / 1e6:.3f} mm2")
+
+    # Timing
+    timing = read(os.path.join(args.dir, "timing.rpt"))
+    if "end of timing report" not in timing:
+        fail("timing.rpt is cut")
+    for line in timing.splitlines():
+        if re.match(r"\s*(Error|\[ERROR)", line) or "not found" in line or "unknown" in line:
+            fail(f"timing.rpt: {line.strip()}")
+    if not re.search(r"^repair done$", timing, re.MULTILINE):
+        fail("timing.rpt has no buffering step")
+    macro_match = re.search(r"^macro instances (\d+)$", timing, re.MULTILINE)
+    setup_match = re.search(r"^worst setup slack (-?[0-9.]+) ns$", timing, re.MULTILINE)
+    hold_match = re.search(r"^worst hold slack (-?[0-9.]+) ns$", timing, re.MULTILINE)
+    tns_match = re.search(r"^tns max (-?[0-9.]+)$", timing, re.MULTILINE)
+    if not (macro_match and setup_match and hold_match and tns_match):
+        fail("timing.rpt summary lines not found")
+    if int(macro_match.group(1)) != total.macros:
+        fail(f"STA sees {macro_match.group(1)} macros, the netlist {total.macros}")
+    if "setup paths" not in timing or "hold paths" not in timing:
+        fail("timing.rpt sections not found")
+    setup_text = timing.split("\nsetup paths\n", 1)[1].split("\nhold paths\n", 1)[0]
+    setup = parse_paths(setup_text)
+    if not setup or any(p["type"] != "max" for p in setup):
+        fail("no setup paths in timing.rpt")
+
+    print()
+    print(f"worst setup slack {float(setup_match.group(1)):.3f} ns, total negative slack "
+          f"{float(tns_match.group(1)):.3f} ns, worst hold slack {float(hold_match.group(1)):.3f} ns "
+          "(hold before clock tree synthesis, for information)")
+    print()
+    print(f"{'path group':12} {'worst setup slack ns':>22}")
+    for group in GROUPS:
+        slacks = [p["slack"] for p in setup if p["group"] == group]
+        shown = f"{min(slacks):.3f}" if slacks else "no paths"
+        print(f"{group:12} {shown:>22}")
+    for group in sorted({p["group"] for p in setup} - set(GROUPS)):
+        fail(f"unexpected path group {group}")
+
+    print()
+    print(f"{WORST_PATHS} worst setup paths")
+    print(f"{'slack ns':>9}  {'group':11} startpoint -> endpoint")
+    for path in sorted(setup, key=lambda p: p["slack"])[:WORST_PATHS]:
+        print(f"{path['slack']:>9.3f}  {path['group']:11} {path['start']} -> {path['end']}")
+
+    # Failing endpoints by unit
+    failing = read_failing(os.path.join(args.dir, "failing_endpoints.rpt"))
+    print()
+    if failing:
+        print(f"{len(failing)} failing setup endpoints by unit")
+        counts = {}
+        for pin, slack in failing:
+            unit = unit_of(pin)
+            count, worst = counts.get(unit, (0, 0.0))
+            counts[unit] = (count + 1, min(worst, slack))
+        for unit, (count, worst) in sorted(counts.items(), key=lambda item: item[1][1]):
+            print(f"  {unit:40} {count:>7} endpoints, worst {worst:.3f} ns")
+        unit_paths = read(os.path.join(args.dir, "unit_paths.rpt"))
+        reported = parse_paths(unit_paths)
+        if len(reported) != len(counts):
+            fail(f"unit_paths.rpt holds {len(reported)} paths for {len(counts)} failing units")
+        print(f"worst path into each failing unit in {os.path.join(args.dir, 'unit_paths.rpt')}")
+    else:
+        print("no failing setup endpoint")
+
+    # Memory
+    print()
+    print(f"peak memory: yosys {peak_memory(os.path.join(args.dir, 'yosys.time')):.1f} GB, "
+          f"OpenROAD {peak_memory(os.path.join(args.dir, 'sta.time')):.1f} GB")
+
+
+def read_failing(path):
+    if not os.path.isfile(path):
+        fail(f"missing report {path}")
+    with open(path) as handle:
+        text = handle.read()
+    failing = []
+    for line in text.splitlines():
+        if "(VIOLATED)" not in line:
+            continue
+        match = re.match(r"(\S+) .*?(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+) \(VIOLATED\)$", line)
+        if not match:
+            fail(f"failing_endpoints.rpt: line not understood: {line.strip()}")
+        failing.append((match.group(1), float(match.group(4))))
+    return failing
+
+
+if __name__ == "__main__":
+    main()
