@@ -25,7 +25,7 @@ TOP_UNITS = [
     ("register file", ["u_regfile"]),
     ("encoder", ["u_encoder"]),
 ]
-GROUPS = ["clk", "macro_read", "in2reg", "reg2out", "in2out"]
+GROUPS = ["clk", "macro_read", "macro_write", "in2reg", "reg2out", "in2out"]
 WORST_PATHS = 10
 
 

@@ -46,15 +46,24 @@ set_dont_use [get_lib_cells {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_
 repair_design -pre_placement
 puts "repair done"
 
-# Path groups
+# Path groups, each path in one group
 # Paths that start at a macro get their own group, because macro read data arrives late and must
 # be registered before any further logic.
 set macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+set macro_inputs {}
+foreach pin [get_pins -of_objects $macros -filter "direction == input"] {
+  if {![regexp {/(A_DLY|A_BIST_\w+)$} [get_full_name $pin]]} {
+    lappend macro_inputs $pin
+  }
+}
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+set register_clocks [all_registers -clock_pins]
+set register_data [all_registers -data_pins]
 group_path -name macro_read -from $macros
+group_path -name macro_write -from [concat $data_inputs $register_clocks] -to $macro_inputs
 group_path -name in2out -from $data_inputs -to [all_outputs]
-group_path -name in2reg -from $data_inputs
-group_path -name reg2out -to [all_outputs]
+group_path -name in2reg -from $data_inputs -to $register_data
+group_path -name reg2out -from $register_clocks -to [all_outputs]
 puts "macro instances [llength $macros]"
 
 # Summary
