@@ -76,7 +76,7 @@ model:
 SYNTH_DIR = $(OUT)/synth/$(BUILD)
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	@rm -f $(addprefix $(SYNTH_DIR)/,area.json timing.rpt failing_endpoints.rpt unit_paths.rpt summary.rpt)
+	@rm -f $(addprefix $(SYNTH_DIR)/,area.json timing.rpt endpoints.rpt unit_paths.rpt summary.rpt)
 	@echo "synth: yosys, build $(BUILD), top $(TOP), log $(SYNTH_DIR)/yosys.log"
 	SYNTH_TOP=$(TOP) SYNTH_PARAMS="$(TOP_PARAMS)" SYNTH_FILELIST=rtl/rsc_$(BUILD).f \
 		SYNTH_OUT=$(SYNTH_DIR) PLATFORM_DIR=$(PLATFORM_DIR) FLOW_HOME=$(FLOW_HOME) \

@@ -112,7 +112,9 @@ def parse_paths(text):
 
 def unit_of(pin):
     parts = pin.split("/")[:-2]
-    return "/".join(parts[:3]) if parts else "(top)"
+    if not parts:
+        return "(top)"
+    return re.sub(r"\[[0-9]+\]", "[*]", "/".join(parts[:3]))
 
 
 def peak_memory(path):
@@ -209,25 +211,27 @@ def main():
     for path in sorted(setup, key=lambda p: p["slack"])[:WORST_PATHS]:
         print(f"{path['slack']:>9.3f}  {path['group']:11} {path['start']} -> {path['end']}")
 
-    # Failing endpoints by unit
-    failing = read_failing(os.path.join(args.dir, "failing_endpoints.rpt"))
+    # Endpoints by unit
+    endpoints = read_endpoints(os.path.join(args.dir, "endpoints.rpt"))
+    units = {}
+    for pin, slack in endpoints:
+        count, failing, worst = units.get(unit_of(pin), (0, 0, None))
+        worst = slack if worst is None else min(worst, slack)
+        units[unit_of(pin)] = (count + 1, failing + (slack < 0.0), worst)
+    worst_endpoint = min(slack for _, slack in endpoints)
+    if abs(worst_endpoint - float(setup_match.group(1))) > 0.0015:
+        fail(f"endpoints.rpt worst slack {worst_endpoint:.3f} ns differs from the summary")
     print()
-    if failing:
-        print(f"{len(failing)} failing setup endpoints by unit")
-        counts = {}
-        for pin, slack in failing:
-            unit = unit_of(pin)
-            count, worst = counts.get(unit, (0, 0.0))
-            counts[unit] = (count + 1, min(worst, slack))
-        for unit, (count, worst) in sorted(counts.items(), key=lambda item: item[1][1]):
-            print(f"  {unit:40} {count:>7} endpoints, worst {worst:.3f} ns")
-        unit_paths = read(os.path.join(args.dir, "unit_paths.rpt"))
-        reported = parse_paths(unit_paths)
-        if len(reported) != len(counts):
-            fail(f"unit_paths.rpt holds {len(reported)} paths for {len(counts)} failing units")
-        print(f"worst path into each failing unit in {os.path.join(args.dir, 'unit_paths.rpt')}")
-    else:
-        print("no failing setup endpoint")
+    print("setup slack by unit, arrays of lanes and banks counted as one unit")
+    print(f"{'unit':44} {'endpoints':>10} {'failing':>8} {'worst ns':>9}")
+    for unit, (count, failing, worst) in sorted(units.items(), key=lambda item: item[1][2]):
+        print(f"{unit:44} {count:>10,} {failing:>8,} {worst:>9.3f}")
+    reported = parse_paths(read(os.path.join(args.dir, "unit_paths.rpt")))
+    if len(reported) != len(units):
+        fail(f"unit_paths.rpt holds {len(reported)} paths for {len(units)} units")
+    print(f"worst path into each unit: {os.path.join(args.dir, 'unit_paths.rpt')}")
+    failing = sum(entry[1] for entry in units.values())
+    print(f"{failing} failing setup endpoints of {len(endpoints):,}")
 
     # Memory
     print()
@@ -235,20 +239,20 @@ def main():
           f"OpenROAD {peak_memory(os.path.join(args.dir, 'sta.time')):.1f} GB")
 
 
-def read_failing(path):
-    if not os.path.isfile(path):
-        fail(f"missing report {path}")
-    with open(path) as handle:
-        text = handle.read()
-    failing = []
-    for line in text.splitlines():
-        if "(VIOLATED)" not in line:
+def read_endpoints(path):
+    # An endpoint reached from several groups is listed once per group
+    worst = {}
+    for line in read(path).splitlines():
+        if not re.search(r"\((VIOLATED|MET)\)$", line):
             continue
-        match = re.match(r"(\S+) .*?(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+) \(VIOLATED\)$", line)
+        match = re.match(r"(\S+) .*?(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+) \((VIOLATED|MET)\)$", line)
         if not match:
-            fail(f"failing_endpoints.rpt: line not understood: {line.strip()}")
-        failing.append((match.group(1), float(match.group(4))))
-    return failing
+            fail(f"endpoints.rpt: line not understood: {line.strip()}")
+        slack = float(match.group(4))
+        worst[match.group(1)] = min(slack, worst.get(match.group(1), slack))
+    if not worst:
+        fail("endpoints.rpt lists no endpoint")
+    return list(worst.items())
 
 
 if __name__ == "__main__":

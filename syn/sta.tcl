@@ -77,17 +77,17 @@ report_checks -path_delay max -group_path_count 10 -fields {slew cap fanout} -di
 puts "hold paths"
 report_checks -path_delay min -group_path_count 3 -digits 3
 
-# Every failing setup endpoint, for the count by unit
-report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end -digits 3 \
-  > $out/failing_endpoints.rpt
+# Slack of every setup endpoint, for the figures by unit
+report_checks -path_delay max -group_path_count 100000000 -format end -digits 3 \
+  > $out/endpoints.rpt
 
-# Worst failing path into each unit
-set handle [open $out/failing_endpoints.rpt]
+# Worst path into each unit, the lanes and banks of an array counted as one unit
+set handle [open $out/endpoints.rpt]
 set worst_in_unit [dict create]
 while {[gets $handle line] >= 0} {
-  if {[regexp {^(\S+) .* (-?[0-9.]+) \(VIOLATED\)$} $line -> pin slack]} {
+  if {[regexp {^(\S+) .* (-?[0-9.]+) \((VIOLATED|MET)\)$} $line -> pin slack]} {
     set unit [join [lrange [split $pin /] 0 end-2] /]
-    set unit [join [lrange [split $unit /] 0 2] /]
+    regsub -all {\[[0-9]+\]} [join [lrange [split $unit /] 0 2] /] {[*]} unit
     if {![dict exists $worst_in_unit $unit] || $slack < [lindex [dict get $worst_in_unit $unit] 1]} {
       dict set worst_in_unit $unit [list $pin $slack]
     }
