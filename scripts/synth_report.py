@@ -226,9 +226,10 @@ def main():
     print(f"{'unit':44} {'endpoints':>10} {'failing':>8} {'worst ns':>9}")
     for unit, (count, failing, worst) in sorted(units.items(), key=lambda item: item[1][2]):
         print(f"{unit:44} {count:>10,} {failing:>8,} {worst:>9.3f}")
-    reported = parse_paths(read(os.path.join(args.dir, "unit_paths.rpt")))
+    # A pin reached from several groups has one path per group
+    reported = {path["end"] for path in parse_paths(read(os.path.join(args.dir, "unit_paths.rpt")))}
     if len(reported) != len(units):
-        fail(f"unit_paths.rpt holds {len(reported)} paths for {len(units)} units")
+        fail(f"unit_paths.rpt holds paths to {len(reported)} endpoints for {len(units)} units")
     print(f"worst path into each unit: {os.path.join(args.dir, 'unit_paths.rpt')}")
     failing = sum(entry[1] for entry in units.values())
     print(f"{failing} failing setup endpoints of {len(endpoints):,}")
