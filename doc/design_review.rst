@@ -87,7 +87,7 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
      - A programmable CRC unrolled bit by bit over 64 bits is about 160 FO4 deep, past the 15.6 ns clock.
      - medium
      - The CRC runs 64 bits per clock from column matrices derived at slot commit.
-     - ``crc64`` (all three lengths against the model), ``make synth`` (not yet run, see Known issues)
+     - ``crc64`` (all three lengths against the model), ``make synth BUILD=small`` (10.43 ns of setup slack into the CRC register before placement)
    * - 11
      - A slip or inversion on one demodulator alone made the ingress pair misaligned or cancelling symbols for good, and
        the synchronizer, seeing only the sum, could not repair it.

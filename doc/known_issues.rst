@@ -54,16 +54,29 @@ Implementation and sign-off
 
    * - Issue
      - Reason and status
-   * - Timing of the full design is not known.
-     - ``make synth`` ran once on the small build before buffering was added to the script (387,000 cells,
-       5.46 mm^2) and its timing report was meaningless. It has not been repeated with buffering. Only the SISO engine
-       was timed on its own (ACS loop 8.2 ns at the slow corner, engine run outside ``make``). The CRC path of the
-       output packer has no timing figure yet.
+   * - Timing is known only before placement.
+     - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. The
+       small build meets 64 MHz with 4.075 ns of setup slack, so no path was fixed in the RTL. Wire delay, the reset
+       net and hold are checked only by ``make pnr``, which has not run on these units.
+   * - The large build has no timing figure.
+     - Its synthesis completes (``make synth BUILD=large``), but OpenROAD was stopped by the machine running out of
+       memory at 6.5 GB while it buffered the flat 1.65 million-cell netlist. The SISO engine is the same module in
+       both builds and meets timing in the small one. The parts that grow with S (the prior crossbar, the decision
+       memory read mux and the LLR store banks) have been timed only at S = 2. The large build must be timed unit by
+       unit or on a machine with more free memory.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
-     - Every user of ``rsc_ram`` must register the read data before further logic. This was not checked unit by unit
-       and needs the timing run above.
+     - Every macro read path of the small build meets timing before placement. The closest is the LLR store read
+       into the inner scheduler, with 4.075 ns of slack (``make synth BUILD=small``). The margin left for wires is
+       checked only after placement.
    * - ``make pnr`` has run only on a RAM block.
-     - The design is about 134,000 cells per SISO engine and must be laid out unit by unit. No unit layout has run.
+     - ``make synth BUILD=large`` counts 168,268 cells per SISO engine and 1,648,494 in all, so the design must be
+       laid out unit by unit. No unit layout has run.
+   * - The decision memory of the large build is built from flops (141,619 cells, 3.13 mm^2).
+     - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit macro threshold of ``rsc_ram``. Two
+       64x64 macros per bank would take about half the area. The small build already uses macros.
+   * - The register file takes 61,359 cells (1.37 mm^2), most of them flops.
+     - Each of the four slots keeps its derived values, 2,048 of which are the CRC column matrix. The job engine
+       latches one more copy for the running job.
    * - CI takes about 25 minutes on an 8-core machine (``bash .ci/run``), against an aim of ten.
      - The two builds' tests already run side by side and compile unoptimised. Most of the time goes to compiling the
        large build's testbenches and to the mutants, each of which compiles a copy of the design.

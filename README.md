@@ -34,15 +34,41 @@ You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with Nu
 | `make test BUILD=small TEST=sync_slip SEED=11` | one test with one seed |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make model` | floating-point and fixed-point curves of the reference model |
-| `make synth BUILD=large` | synthesis to IHP SG13G2 cells and timing at the slow corner |
+| `make synth BUILD=large` | synthesis to IHP SG13G2 cells, area by unit and timing at the slow corner |
 | `make pnr DESIGN=rsc_ram DESIGN_PARAMS="DEPTH 2049 WIDTH 6"` | place and route of one unit with the OpenROAD flow |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which is lint, test on both builds, elab, formal and mutants |
 
-The full design is far past 40,000 cells (about 134,000 cells per SISO engine), so `make pnr` lays it out one unit at a time from the one config in `syn/config.mk` and the one SDC in `syn/rsc.sdc`, with `DESIGN` naming the unit and `DESIGN_PARAMS` its parameters. Only a RAM block has been laid out so far.
+The full design is far past 40,000 cells (about 168,000 cells per SISO engine and 1.65 million for the large build, see Synthesis and timing), so `make pnr` lays it out one unit at a time from the one config in `syn/config.mk` and the one SDC in `syn/rsc.sdc`, with `DESIGN` naming the unit and `DESIGN_PARAMS` its parameters. Only a RAM block has been laid out so far.
 
 Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run logs in `build/<BUILD>/<test>/`.
+
+## Synthesis and timing
+
+`make synth` keeps the hierarchy, so that each unit gets its own figure and the large build fits in memory. The slang frontend gives every instance its own module, and `syn/merge_modules.py` merges the modules whose bodies are the same, so the eight SISO engines of the large build are mapped once. ABC maps each module with the flow's speed script up to its mapping step. The script's own buffering and sizing are left out, because they work from a wire-load guess and cannot see a net that crosses a module boundary. OpenROAD then buffers the high-fanout nets of the netlist without placement (`repair_design -pre_placement`), which changes no logic, and times it at the slow corner (1.08 V, 125 C) against `syn/rsc.sdc` with its 0.25 ns uncertainty. The reset is false-pathed until placement, where the flow buffers it. Wire delay is not counted, so the slack is an upper bound for the layout. The buffering adds about 76,000 buffers to the small build, which the cell counts below leave out. On the large build the timing step has not finished, because OpenROAD needs more than the 6.5 GB it had when the shared machine ran out of memory (see the known issues).
+
+`scripts/synth_report.py` writes the summary to `build/synth/<BUILD>/summary.rpt` and fails the target on a missing, cut or unreadable report. It lists the cells and area of each unit, the macros, the worst setup slack of each path group, the ten worst paths and the worst setup slack into each unit. The worst path into each unit is in `unit_paths.rpt` next to it.
+
+Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. Yosys needs about 1.1 GB for either build and about 30 minutes for the large one.
+
+| unit | small build cells | small build area (mm^2) | large build cells | large build area (mm^2) |
+|---|---|---|---|---|
+| SISO engine, one of S | 167,071 | 2.04 | 168,268 | 2.04 |
+| metric manager | 7,560 | 0.09 | 7,551 | 0.10 |
+| hard decision traceback | 12,108 | 0.18 | 12,085 | 0.18 |
+| reliability update | 142,992 | 1.65 | 144,221 | 1.66 |
+| output calculation | 1,733 | 0.02 | 1,733 | 0.02 |
+| decoder, all engines | 356,298 | 4.41 | 1,528,326 | 20.12 |
+| receive path | 25,315 | 0.40 | 26,139 | 0.41 |
+| job engine | 18,175 | 0.37 | 18,160 | 0.37 |
+| AXI manager | 1,998 | 0.04 | 1,998 | 0.04 |
+| register file | 60,472 | 1.35 | 61,359 | 1.37 |
+| encoder | 12,607 | 0.20 | 12,512 | 0.20 |
+| whole design | 474,865 | 6.77 | 1,648,494 | 22.51 |
+| SRAM macros | 22 | 2.93 | 50 | 3.02 |
+
+In the large build each decision memory bank holds 33 words of 65 bits, under the macro threshold of `rsc_ram`, so the 16 banks are flops and take 141,619 cells of the decoder.
 
 ## Adding files and tests
 
@@ -71,7 +97,8 @@ Figures measured in this tree, with the command that measured each. A target is 
 | Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 195 in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
 | Mutants | 30 killed or proved equivalent, at most 2 waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor listed in the known issues | `make mutants` |
-| Worst setup slack at the slow corner, 64 MHz | 0 ns or more | not measured, see known issues | `make synth` |
+| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.075 ns, large build not measured, see known issues | `make synth BUILD=small` |
+| Area, standard cells before buffering and SRAM macros | none set | small build 474,865 cells (6.77 mm^2) and 22 macros (2.93 mm^2), large build 1,648,494 cells (22.51 mm^2) and 50 macros (3.02 mm^2) | `make synth BUILD=small`, synthesis step of `make synth BUILD=large` |
 | Routed design, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | not run, see known issues | `make pnr` |
 
 ## Known issues
