@@ -62,6 +62,38 @@ A code with fewer states than another of the same job keeps its own ``nu``; noth
 The graph of every binary convolutional code in minimal form, feedforward or recursive, has this shape, so every code of
 the family is accepted. A table that fails a check is marked invalid, and a job that needs it completes with DESC_ERR.
 
+Inner table classes
+~~~~~~~~~~~~~~~~~~~
+
+A rate-1 inner code maps input sequences one to one onto output sequences from every start state, so the channel alone
+says nothing about the state at the start of a segment. A feedback code ``1/g(D)`` is the exception, because its
+output is the bit shifted into the register and the last ``nu`` outputs give the state. Any other numerator needs the
+schedule of section First inner half of a general code, which relies on the code being linear. The commit of an inner
+table therefore puts the renumbered table in one of three classes.
+
+For an edge ``p -> q`` with input ``m`` and output ``c = lab_c[q][j][0]``, write ``s = q & 1`` for the bit it shifts
+into the register, and write ``par(x)`` for the exclusive or of the bits of ``x``. The classes are decided in this order:
+
+1. Not recursive. When ``s = m`` on every edge the table is invalid. This covers every feedforward rate-1 table.
+2. Feedback. When ``c = s`` on every edge the table is a feedback code. Nothing else is checked, as before.
+3. General. When there are ``nu``-bit masks ``a`` and ``b`` such that every edge satisfies ``s = par(a & p) ^ m`` and
+   ``c = par(b & p) ^ m``, the table is a general code. The masks are those of the edges with input 0 leaving the
+   states ``2^k``, and the commit checks all ``2M`` edges against them.
+4. Anything else is invalid. This covers a table that is not linear over GF(2) in the state bits and the input, one
+   whose edge ``0 -> 0`` carries ``m = 1`` or ``c = 1``, and one whose two edges leaving a state carry the same output
+   bit.
+
+An invalid class clears ``valid`` like any other failed check, and a job that needs the table completes with
+DESC_ERR. The class is a function of ``lab_m`` and ``lab_c``, so the packed ``rsc_pkg::trellis_t`` has no field for
+it. The outer table is not classified.
+
+In a general code exactly one of the two edges leaving a state ``y`` has output 0. It is the zero-output edge of
+``y``, with input ``zin(y) = par(b & y)`` and end state ``zstep(y) = ((y << 1) | par((a ^ b) & y)) mod M``. From a
+state ``x``, the zero-output walk takes the zero-output edge at every step. Its input sequence ``z_x(0), z_x(1), ..``
+drives the encoder with an all-zero output. Both maps are linear in ``y``. ``Phi_W(x)`` is the state that the walk
+reaches after ``W`` steps, and ``Phi_W(x ^ y) = Phi_W(x) ^ Phi_W(y)``, so ``Phi_W`` is fixed by its values at the
+``nu`` states ``2^k``. In a feedback code ``a = b``, and the walk reaches state 0 within ``nu`` steps.
+
 Encoder
 -------
 
@@ -112,11 +144,8 @@ The interleaver is ``pi(i) = (f1 i + f2 i^2) mod N``. The inner encoder starts i
 at step ``i`` is ``x[i] = v[pi(i)]``, and it emits the output bit ``z[i] = c[0]`` of the edge it follows. The inner code is
 left open at the end.
 
-The inner code must be a feedback-only code ``1/g(D)``, whose output is the bit shifted into its register (in the
-shift-register numbering, ``lab_c[q][j][0] = q & 1`` for every edge). A segment window starts in an unknown state, and it
-can only find the trellis path when the last ``nu`` outputs pin down the state. A code with another numerator leaves
-several start states equally likely for the whole window and cannot be decoded on this schedule, even without noise.
-The table commit does not check this rule.
+The inner table must be of the feedback or the general class of section Inner table classes. The class selects the
+schedule of the first inner half (section Decode schedule).
 
 Frame
 ~~~~~
@@ -234,7 +263,11 @@ Decode schedule
 One iteration is an inner half followed by an outer half. Both halves use all ``S`` engines, and engine ``t`` owns
 segment ``t``. ``W = N / S``, and a job whose ``N`` is not a multiple of ``S`` is refused. Two extrinsic arrays keep the
 halves apart: the inner half reads ``E_o2i`` and writes ``E_i2o``, the outer half the reverse. Both are indexed by the
-punctured index ``n`` of ``v[n]``. In the first inner half of a job every prior is 0.
+punctured index ``n`` of ``v[n]``, which is offset ``n mod W`` of bank ``n div W``. In the first inner half of a job
+every prior is 0.
+
+Every inner half of a feedback code, and every inner half after the first of a general code, follows section Inner
+half. The first inner half of a general code follows section First inner half of a general code instead.
 
 Inner half
 ~~~~~~~~~~
@@ -248,6 +281,59 @@ The window has a known start state when ``first = 0`` and is flushed with the be
 position ``i`` the engine takes ``a = E_o2i[pi(i)]`` and ``b`` the stored channel LLR of symbol ``i``. For every owned
 position it writes ``E_i2o[pi(i)]`` with the extrinsic of the input bit, and it reports the hard decision of the output
 bit for the corrected-bits count.
+
+First inner half of a general code
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With every prior 0 the window of a general code cannot tell its start state, but the code is linear. The paths from a
+state ``x`` are the paths from state 0 with the input bit of step ``k`` inverted where ``z_x(k) = 1``, and they carry
+the same output bits. A window decoded from state 0 therefore has the metrics and reliabilities of a window decoded
+from its true start state ``x``, the same output decisions, and input decisions and extrinsics of the opposite sign
+wherever ``z_x(k) = 1``. The half decodes every segment from state 0, finds the true boundary states afterwards and
+corrects the signs in a pass over the segment.
+
+1. Engine ``t`` runs the window of positions ``tW .. last`` with ``last = min(tW + W + 31, N - 1)`` and a known start
+   state 0, for every ``t``. There is no warm-up. In lockstep an engine idles over the local offsets -32 to -1, as
+   engine 0 does in every other half. The window is flushed with the best end state when ``last = N - 1``, as in
+   section Inner half. Every prior is 0, and ``b`` is the stored channel LLR of symbol ``i``.
+2. For every owned position ``i = tW + j`` the engine writes the extrinsic of the input bit to ``E_o2i[i]`` (bank ``t``,
+   offset ``j``) and not to ``E_i2o``. ``E_o2i`` is free in this half because its priors are forced to 0, and the outer
+   half of the iteration writes every entry again.
+3. Every lane runs the encoder from state 0 over the hard input decisions ``hm`` of its own positions ``tW`` to
+   ``tW + W - 1`` in order, taking at each position the edge that leaves the current state with the decided input.
+   ``e_t`` is the state it ends in. The decisions are those of the window, before any correction.
+4. After the last owned position of every lane is delivered, the boundary states follow from the chain ``x_0 = 0``
+   and ``x_t = e_(t-1) ^ Phi_W(x_(t-1))`` for ``t = 1 .. S - 1``, where ``^`` is the exclusive or of the state numbers.
+   ``e_(S-1)`` is not used. The decoder computes ``Phi_W`` during the half from the job's own inner trellis and
+   ``W`` (for example by walking the ``nu`` states ``2^k`` along zero-output edges for ``W`` steps), so a table or
+   slot commit before the job can never leave a stale map.
+5. The correction pass runs the lanes in lockstep over ``j = 0 .. W - 1``. Lane ``t`` walks from ``x_t`` along
+   zero-output edges, reads ``E_o2i[tW + j]``, negates it when ``z_(x_t)(j) = 1`` and writes the result to
+   ``E_i2o[pi(tW + j)]``, through the same interleaver generator and crossbar as the inner half. Extrinsics lie in
+   -31 to +31, so the negation never overflows. Lane 0 copies, because ``x_0 = 0``.
+
+The half ends when the pass has written every entry of ``E_i2o``, and the outer half follows as usual. The output
+decisions need no correction, so ``corrected_bits`` counts the output decisions of the windows as in every half.
+
+The correction gives exactly the result of a decode from the true start state only when the decode meets no tie,
+because the tie rule and the choice of the best state depend on state numbers. The output calculator rounds ``+8``
+before its flooring shift, which is not symmetric about zero, so at a scale other than 16 a negated extrinsic can also
+differ by one from the value a decode from ``x_t`` would give. The defined result is the negation above in every case.
+
+An abort or a parity error during the pass stops the job as in any half. A parity error on an ``E_o2i`` read of the
+pass completes with PARITY, and the error log entry names ``E_o2i`` with the word and bank read. Every word that the
+pass reads was written earlier in the same half, because every owned position writes its own entry. The CRC and
+stability stops are checked after the outer half, as in every iteration.
+
+The pass reads and writes one value per lane per clock and adds ``W`` clocks plus its pipeline to the first iteration
+of a job with a general code. The chain adds at most ``S - 1`` clocks. At K = 8,192 and rate 1/2 that is about 2,049
+clocks on the large build and 8,196 on the small build, which the throughput targets of the Requirements must still
+absorb. Feedback codes have no pass and no chain.
+
+From iteration 2 on, the inner half of a general code is that of section Inner half: every window after the first
+starts 32 steps early from equal metrics, and the priors from the outer half break the tie between start states.
+Starting each segment instead from the boundary state decided in the previous inner half, without warm-up, was the
+other candidate.
 
 Outer half
 ~~~~~~~~~~

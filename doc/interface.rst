@@ -336,7 +336,8 @@ Address      Register           Access  Reset  Bits    Field              Descri
 
 A table with ``nu`` memory cells has ``M = 2^nu`` states and uses rows 0 to ``2M - 1``. Higher rows are ignored. The
 row index is the edge index of the tie rule. A table is valid when it passes the renumbering of the Decoding algorithm
-document, section Renumbering, when ``nu`` is 1 to 4 and, for the inner table, when ``C[1]`` is 0 in every row used.
+document, section Renumbering, when ``nu`` is 1 to 4 and, for the inner table, when ``C[1]`` is 0 in every row used
+and the table is a feedback or a general code (same document, section Inner table classes).
 A table written in either state convention, or in a transposed form, gives the same active trellis.
 
 The conversion takes at most 400 cycles. A table commit then stays pending while a job is in flight. The active table
