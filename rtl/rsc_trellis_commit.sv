@@ -29,6 +29,7 @@ module rsc_trellis_commit
     ST_LABEL,
     ST_LABEL_CHECK,
     ST_FILL,
+    ST_CLASS,
     ST_WAIT
   } state_e;
 
@@ -70,6 +71,12 @@ module rsc_trellis_commit
   logic reached;
   logic [M_MAX-1:0] known_next;
 
+  // Inner table classes in the new numbering
+  logic feedback_only;
+  logic linear;
+  logic recursive;
+  logic outputs_differ;
+
   always_comb begin
     current = edges[edge_index];
     nu_ok = (nu_latched >= NU_W'(1)) && (nu_latched <= NU_W'(NU_MAX));
@@ -84,6 +91,34 @@ module rsc_trellis_commit
     for (int q = 0; q < M_MAX; q++) present[q] = ((STATE_W'(q) & ~state_mask) == '0);
     reached = known_round[current.q_end] && !known[current.q_start];
     known_next = known | (reached ? (M_MAX'(1) << current.q_start) : '0);
+  end
+
+  // Check each inner edge p_j -> q against the labels predicted from the unit vectors of (j, q)
+  always_comb begin
+    feedback_only = 1'b1;
+    linear = 1'b1;
+    recursive = 1'b0;
+    outputs_differ = 1'b1;
+    for (int q = 0; q < M_MAX; q++) begin
+      for (int j = 0; j < 2; j++) begin
+        logic predicted_m;
+        logic predicted_c;
+        predicted_m = (j == 1) ? work_m[0][1] : 1'b0;
+        predicted_c = (j == 1) ? work_c[0][1][0] : 1'b0;
+        for (int i = 0; i < NU_MAX; i++) begin
+          if (q[i]) begin
+            predicted_m ^= work_m[1<<i][0];
+            predicted_c ^= work_c[1<<i][0][0];
+          end
+        end
+        if (present[q]) begin
+          if (work_c[q][j][0] != q[0]) feedback_only = 1'b0;
+          if (work_m[q][j] != q[0]) recursive = 1'b1;
+          if (work_m[q][j] != predicted_m || work_c[q][j][0] != predicted_c) linear = 1'b0;
+          if (!q[0] && work_c[q][j][0] == work_c[q|1][j][0]) outputs_differ = 1'b0;
+        end
+      end
+    end
   end
 
   // Degree, distance, numbering and label passes, one edge per clock
@@ -231,8 +266,14 @@ module rsc_trellis_commit
             work_c[end_label][predecessor] <= current.c;
             if (filled[end_label] == 2'b00) work_tie[end_label] <= predecessor;
             edge_index <= edge_index + 1'b1;
-            if (edge_index == last_edge) state <= ST_WAIT;
+            if (edge_index == last_edge) state <= INNER ? ST_CLASS : ST_WAIT;
           end
+        end
+
+        // Refuse a feedforward inner code, then accept a feedback code or a general linear one
+        ST_CLASS: begin
+          if (!recursive || !(feedback_only || (linear && outputs_differ))) bad <= 1'b1;
+          state <= ST_WAIT;
         end
 
         // Hold the result until no job is in flight
