@@ -230,6 +230,53 @@ package rsc_regfile_ref_pkg;
       end
       result.tie_pred1[q] = first_index[q][1] < first_index[q][0];
     end
+
+    // Inner table classes: refuse a feedforward table, keep a feedback one, check a general one
+    if (inner) begin
+      bit recursive;
+      bit feedback;
+      bit general;
+      logic [NU_MAX-1:0] mask_a;
+      logic [NU_MAX-1:0] mask_b;
+      recursive = 1'b0;
+      feedback = 1'b1;
+      general = 1'b1;
+      mask_a = '0;
+      mask_b = '0;
+      for (int q = 0; q < states; q++) begin
+        for (int j = 0; j < 2; j++) begin
+          int p;
+          p = (q >> 1) | (j << (nu - 1));
+          for (int k = 0; k < nu; k++) begin
+            if (p == (1 << k) && result.lab_m[q][j] == 1'b0) begin
+              mask_a[k] = 1'(q & 1);
+              mask_b[k] = result.lab_c[q][j][0];
+            end
+          end
+        end
+      end
+      for (int q = 0; q < states; q++) begin
+        for (int j = 0; j < 2; j++) begin
+          int   p;
+          logic s;
+          logic m;
+          logic c;
+          p = (q >> 1) | (j << (nu - 1));
+          s = 1'(q & 1);
+          m = result.lab_m[q][j];
+          c = result.lab_c[q][j][0];
+          if (s != m) recursive = 1'b1;
+          if (c != s) feedback = 1'b0;
+          if (s != (^(mask_a & NU_MAX'(p)) ^ m) || c != (^(mask_b & NU_MAX'(p)) ^ m))
+            general = 1'b0;
+        end
+      end
+      if (!recursive || !(feedback || general)) begin
+        result = '0;
+        result.nu = NU_W'(nu);
+        return result;
+      end
+    end
     result.valid = 1'b1;
     return result;
   endfunction
