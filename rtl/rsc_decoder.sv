@@ -110,6 +110,32 @@ module rsc_decoder
 
   assign feed_kill = kill || feed_stop;
 
+  // Inner codes whose output is not the shifted-in bit start every segment in state 0 in iteration 1
+  logic feedback_only;
+  logic general_code;
+  logic known_starts;
+
+  always_comb begin
+    feedback_only = 1'b1;
+    for (int q = 0; q < M_MAX; q++) begin
+      for (int j = 0; j < 2; j++) begin
+        if ((q >> job.trellis_inner.nu) == 0 && job.trellis_inner.lab_c[q][j][0] != q[0]) begin
+          feedback_only = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      general_code <= 1'b0;
+    end else if (job.start) begin
+      general_code <= !feedback_only;
+    end
+  end
+
+  assign known_starts = general_code && first_iter;
+
   // Error details, a bus error names the burst address and a frame buffer error its buffer
   logic [AXI_ADDR_W-1:0] frame_buffer_bit;
 
@@ -173,6 +199,13 @@ module rsc_decoder
   logic [S-1:0][WORD_W-1:0] in_i2o_addr;
   logic [S-1:0][EXT_PAIR_W-1:0] in_i2o_wdata;
   logic [S-1:0][EXT_PAIR_W-1:0] in_i2o_wmask;
+  logic [S-1:0] ord_req;
+  logic [S-1:0][WORD_W-1:0] ord_addr;
+  logic [S-1:0][EXT_PAIR_W-1:0] ord_wdata;
+  logic [S-1:0][EXT_PAIR_W-1:0] ord_wmask;
+  logic [S-1:0] own_valid;
+  logic [S-1:0] own_hard_m;
+  logic sched_done;
   logic [S-1:0] llr_parity_err;
   logic [S-1:0] in_valid;
   logic [S-1:0] in_first;
@@ -206,11 +239,12 @@ module rsc_decoder
       .start         (inner_start),
       .kill          (feed_kill),
       .first_iter    (first_iter),
+      .known_starts  (known_starts),
       .half_id       (half_id),
       .der           (der),
       .start_shift   (inner_shift),
       .start_offset  (inner_offset),
-      .done          (inner_done),
+      .done          (sched_done),
       .corrected     (inner_corrected),
       .llr_req       (llr.rd_en),
       .llr_offset    (llr.rd_offset),
@@ -224,6 +258,10 @@ module rsc_decoder
       .i2o_addr      (in_i2o_addr),
       .i2o_wdata     (in_i2o_wdata),
       .i2o_wmask     (in_i2o_wmask),
+      .ord_req       (ord_req),
+      .ord_addr      (ord_addr),
+      .ord_wdata     (ord_wdata),
+      .ord_wmask     (ord_wmask),
       .step_valid    (in_valid),
       .step_first    (in_first),
       .step_known    (in_known),
@@ -235,11 +273,54 @@ module rsc_decoder
       .res_valid     (res_valid),
       .res_tag       (res_tag),
       .res_hard      (res_hard_c0),
+      .res_hard_m    (res_hard_m),
       .res_ext       (res_ext_a),
+      .own_valid     (own_valid),
+      .own_hard_m    (own_hard_m),
       .parity_err    (in_parity_err),
       .parity_mem    (in_parity_mem),
       .parity_addr   (in_parity_addr)
   );
+
+  // Boundary chain and correction pass after the first inner half of a general code
+  logic [S-1:0] pass_o2i_req;
+  logic [WORD_W-1:0] pass_o2i_addr;
+  logic [S-1:0] pass_i2o_req;
+  logic [S-1:0][WORD_W-1:0] pass_i2o_addr;
+  logic [S-1:0][EXT_PAIR_W-1:0] pass_i2o_wdata;
+  logic [S-1:0][EXT_PAIR_W-1:0] pass_i2o_wmask;
+  logic correct_done;
+  logic correct_parity_err;
+  mem_id_e correct_parity_mem;
+  logic [AXI_ADDR_W-1:0] correct_parity_addr;
+
+  rsc_inner_pass #(
+      .S(S)
+  ) u_correct (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .load          (inner_start && known_starts),
+      .start         (sched_done && known_starts),
+      .kill          (feed_kill),
+      .trellis       (job.trellis_inner),
+      .der           (der),
+      .done          (correct_done),
+      .own_valid     (own_valid),
+      .own_hard_m    (own_hard_m),
+      .o2i_req       (pass_o2i_req),
+      .o2i_addr      (pass_o2i_addr),
+      .o2i_rdata     (o2i_rdata),
+      .o2i_parity_err(o2i_parity_err),
+      .i2o_req       (pass_i2o_req),
+      .i2o_addr      (pass_i2o_addr),
+      .i2o_wdata     (pass_i2o_wdata),
+      .i2o_wmask     (pass_i2o_wmask),
+      .parity_err    (correct_parity_err),
+      .parity_mem    (correct_parity_mem),
+      .parity_addr   (correct_parity_addr)
+  );
+
+  assign inner_done = known_starts ? correct_done : sched_done;
 
   // Outer half reader
   logic [S-1:0] lane_ready;
@@ -410,19 +491,21 @@ module rsc_decoder
 
   assign engines_quiet = quiet_count == QUIET_W'(QUIET_CLOCKS);
 
-  // Join the ports of each array, a half only reads or only writes it
+  // Join the ports of each array, one user at a time
   always_comb begin
     for (int b = 0; b < S; b++) begin
-      o2i_req[b]   = in_o2i_req[b] || out_o2i_req[b];
-      o2i_we[b]    = out_o2i_req[b];
-      o2i_addr[b]  = out_o2i_req[b] ? out_o2i_addr[b] : in_o2i_addr;
-      o2i_wdata[b] = out_o2i_wdata[b];
-      o2i_wmask[b] = out_o2i_wmask[b];
-      i2o_req[b]   = out_i2o_req[b] || in_i2o_req[b];
-      i2o_we[b]    = in_i2o_req[b];
-      i2o_addr[b]  = in_i2o_req[b] ? in_i2o_addr[b] : out_i2o_addr;
-      i2o_wdata[b] = in_i2o_wdata[b];
-      i2o_wmask[b] = in_i2o_wmask[b];
+      o2i_req[b] = in_o2i_req[b] || out_o2i_req[b] || ord_req[b] || pass_o2i_req[b];
+      o2i_we[b] = out_o2i_req[b] || ord_req[b];
+      o2i_addr[b] = out_o2i_req[b] ? out_o2i_addr[b] : ord_req[b] ? ord_addr[b] :
+          pass_o2i_req[b] ? pass_o2i_addr : in_o2i_addr;
+      o2i_wdata[b] = out_o2i_req[b] ? out_o2i_wdata[b] : ord_wdata[b];
+      o2i_wmask[b] = out_o2i_req[b] ? out_o2i_wmask[b] : ord_wmask[b];
+      i2o_req[b] = out_i2o_req[b] || in_i2o_req[b] || pass_i2o_req[b];
+      i2o_we[b] = in_i2o_req[b] || pass_i2o_req[b];
+      i2o_addr[b] = in_i2o_req[b] ? in_i2o_addr[b] : pass_i2o_req[b] ? pass_i2o_addr[b] :
+          out_i2o_addr;
+      i2o_wdata[b] = in_i2o_req[b] ? in_i2o_wdata[b] : pass_i2o_wdata[b];
+      i2o_wmask[b] = in_i2o_req[b] ? in_i2o_wmask[b] : pass_i2o_wmask[b];
     end
   end
 
@@ -511,9 +594,13 @@ module rsc_decoder
 
   // Report the first parity error of a clock
   always_comb begin
-    parity_err  = in_parity_err || rd_parity_err || pk_parity_err;
+    parity_err  = in_parity_err || rd_parity_err || pk_parity_err || correct_parity_err;
     parity_mem  = MEM_DECISION;
     parity_addr = pk_parity_addr;
+    if (correct_parity_err) begin
+      parity_mem  = correct_parity_mem;
+      parity_addr = correct_parity_addr;
+    end
     if (rd_parity_err) begin
       parity_mem  = rd_parity_mem;
       parity_addr = rd_parity_addr;

@@ -15,6 +15,7 @@ module rsc_inner_sched
     input  logic                          start,
     input  logic                          kill,
     input  logic                          first_iter,
+    input  logic                          known_starts,
     input  logic          [HALF_ID_W-1:0] half_id,
     input  slot_derived_t                 der,
     input  logic signed   [  SHIFT_W-1:0] start_shift,
@@ -40,6 +41,12 @@ module rsc_inner_sched
     output logic [S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
     output logic [S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
 
+    // Inner-order extrinsic writes to E_o2i
+    output logic [S-1:0]                 ord_req,
+    output logic [S-1:0][    WORD_W-1:0] ord_addr,
+    output logic [S-1:0][EXT_PAIR_W-1:0] ord_wdata,
+    output logic [S-1:0][EXT_PAIR_W-1:0] ord_wmask,
+
     // Engine steps
     output logic [S-1:0]                 step_valid,
     output logic [S-1:0]                 step_first,
@@ -54,7 +61,12 @@ module rsc_inner_sched
     input logic [S-1:0]                 res_valid,
     input logic [S-1:0][SISO_TAG_W-1:0] res_tag,
     input logic [S-1:0]                 res_hard,
+    input logic [S-1:0]                 res_hard_m,
     input llr_t [S-1:0]                 res_ext,
+
+    // Owned input decisions in step order
+    output logic [S-1:0] own_valid,
+    output logic [S-1:0] own_hard_m,
 
     // Parity errors
     output logic                     parity_err,
@@ -137,17 +149,19 @@ module rsc_inner_sched
       .offset          (qpp_offset)
   );
 
-  // Lane position inside the trellis
+  // Lane position inside the trellis, every window starts at its own segment with known starts
   assign owned     = shift == '0;
   assign final_pos = owned && offset == der.w - 1'b1;
 
   always_comb begin
     for (int t = 0; t < S; t++) begin
       logic signed [SHIFT_W:0] segment;
-      segment           = (SHIFT_W + 1)'(t) + (SHIFT_W + 1)'(shift);
-      lane_valid[t]     = run && segment >= 0 && segment < (SHIFT_W + 1)'(S);
-      lane_first_pos[t] = segment == 0 && offset == '0;
-      lane_end_pos[t]   = segment == (SHIFT_W + 1)'(S - 1) && offset == der.w - 1'b1;
+      logic window_start;
+      segment = (SHIFT_W + 1)'(t) + (SHIFT_W + 1)'(shift);
+      window_start = known_starts ? (shift >= 0) : (segment >= 0);
+      lane_valid[t] = run && window_start && segment < (SHIFT_W + 1)'(S);
+      lane_first_pos[t] = (known_starts ? (shift == 0) : (segment == 0)) && offset == '0;
+      lane_end_pos[t] = segment == (SHIFT_W + 1)'(S - 1) && offset == der.w - 1'b1;
     end
   end
 
@@ -268,8 +282,8 @@ module rsc_inner_sched
       tag.owned      = s1_owned;
       tag.final_step = s1_final;
       tag.chan_hard  = lane_chan[t][LLR_W-1];
-      tag.bank       = BANK_W'(s1_bank[t]);
-      tag.offset     = EXT_OFF_W'(s1_qpp_offset);
+      tag.bank       = known_starts ? BANK_W'(t) : BANK_W'(s1_bank[t]);
+      tag.offset     = known_starts ? EXT_OFF_W'(s1_offset) : EXT_OFF_W'(s1_qpp_offset);
       step_a[t]   <= lane_prior[t];
       step_b[t]   <= lane_chan[t];
       step_tag[t] <= tag;
@@ -320,14 +334,18 @@ module rsc_inner_sched
   logic [S-1:0] lane_done;
   inner_tag_t [S-1:0] out_tag;
   llr_t [S-1:0] out_ext;
+  logic [S-1:0] out_hard_m;
+  logic inner_order;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      running <= 1'b0;
+      running     <= 1'b0;
+      inner_order <= 1'b0;
     end else if (kill || done) begin
       running <= 1'b0;
     end else if (start) begin
-      running <= 1'b1;
+      running     <= 1'b1;
+      inner_order <= known_starts;
     end
   end
 
@@ -350,28 +368,45 @@ module rsc_inner_sched
     for (int t = 0; t < S; t++) begin
       out_tag[t]      <= res_fields[t];
       out_ext[t]      <= res_ext[t];
+      out_hard_m[t]   <= res_hard_m[t];
       out_mismatch[t] <= res_hard[t] != res_fields[t].chan_hard;
     end
   end
 
-  // Write owned extrinsics to the bank named in the tag
+  // Write owned extrinsics to the bank named in the tag, in inner order to E_o2i with known starts
+  logic [S-1:0] bank_req;
+  logic [S-1:0][WORD_W-1:0] bank_addr;
+  logic [S-1:0][EXT_PAIR_W-1:0] bank_wdata;
+  logic [S-1:0][EXT_PAIR_W-1:0] bank_wmask;
+
   always_comb begin
     for (int b = 0; b < S; b++) begin
-      i2o_req[b]   = 1'b0;
-      i2o_addr[b]  = '0;
-      i2o_wdata[b] = '0;
-      i2o_wmask[b] = '0;
+      bank_req[b]   = 1'b0;
+      bank_addr[b]  = '0;
+      bank_wdata[b] = '0;
+      bank_wmask[b] = '0;
       for (int t = 0; t < S; t++) begin
         if (out_valid[t] && out_tag[t].bank == BANK_W'(b)) begin
-          i2o_req[b] = 1'b1;
-          i2o_addr[b] = WORD_W'(out_tag[t].offset >> 1);
-          i2o_wdata[b] = {out_ext[t], out_ext[t]};
-          i2o_wmask[b] = out_tag[t].offset[0] ? {{LLR_W{1'b1}}, {LLR_W{1'b0}}} :
+          bank_req[b] = 1'b1;
+          bank_addr[b] = WORD_W'(out_tag[t].offset >> 1);
+          bank_wdata[b] = {out_ext[t], out_ext[t]};
+          bank_wmask[b] = out_tag[t].offset[0] ? {{LLR_W{1'b1}}, {LLR_W{1'b0}}} :
               {{LLR_W{1'b0}}, {LLR_W{1'b1}}};
         end
       end
     end
   end
+
+  assign i2o_req    = inner_order ? '0 : bank_req;
+  assign i2o_addr   = bank_addr;
+  assign i2o_wdata  = bank_wdata;
+  assign i2o_wmask  = bank_wmask;
+  assign ord_req    = inner_order ? bank_req : '0;
+  assign ord_addr   = bank_addr;
+  assign ord_wdata  = bank_wdata;
+  assign ord_wmask  = bank_wmask;
+  assign own_valid  = out_valid;
+  assign own_hard_m = out_hard_m;
 
   // Count corrected bits and wait for every lane's last owned result
   logic [$clog2(S+1)-1:0] mismatches;

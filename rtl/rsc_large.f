@@ -20,6 +20,7 @@ rtl/rsc_ext_mem.sv
 rtl/rsc_prior_xbar.sv
 rtl/rsc_qpp_gen.sv
 rtl/rsc_inner_sched.sv
+rtl/rsc_inner_pass.sv
 rtl/rsc_iter_ctrl.sv
 rtl/rsc_out_gearbox.sv
 rtl/rsc_out_packer.sv

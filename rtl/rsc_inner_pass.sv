@@ -1,0 +1,348 @@
+// Segment boundary states and correction pass
+
+module rsc_inner_pass
+  import rsc_pkg::*;
+#(
+    parameter int unsigned S = 8,
+    localparam int unsigned LANE_W = (S > 1) ? $clog2(S) : 1,
+    localparam int unsigned WORD_W = EXT_OFF_W - 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Half control
+    input  logic          load,
+    input  logic          start,
+    input  logic          kill,
+    input  trellis_t      trellis,
+    input  slot_derived_t der,
+    output logic          done,
+
+    // Owned input decisions of the half, in step order per lane
+    input logic [S-1:0] own_valid,
+    input logic [S-1:0] own_hard_m,
+
+    // Inner-order extrinsics from E_o2i
+    output logic [     S-1:0]                 o2i_req,
+    output logic [WORD_W-1:0]                 o2i_addr,
+    input  logic [     S-1:0][EXT_PAIR_W-1:0] o2i_rdata,
+    input  logic [     S-1:0][           1:0] o2i_parity_err,
+
+    // Corrected extrinsics to E_i2o
+    output logic [S-1:0]                 i2o_req,
+    output logic [S-1:0][    WORD_W-1:0] i2o_addr,
+    output logic [S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
+    output logic [S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
+
+    // Parity errors
+    output logic                     parity_err,
+    output mem_id_e                  parity_mem,
+    output logic    [AXI_ADDR_W-1:0] parity_addr
+);
+
+  localparam int unsigned WARMUP = TB_DEPTH;
+  localparam int unsigned WARMUP_W = $clog2(WARMUP + 1);
+  localparam int unsigned CHAIN_W = $clog2(S + 1);
+
+  typedef logic [STATE_W-1:0] column_t;
+
+  logic [STATE_W-1:0] state_mask;
+
+  assign state_mask = STATE_W'((M_MAX'(1) << trellis.nu) - 1'b1);
+
+  // Follow the zero-output edge leaving a state, returning its end state and input bit
+  function automatic logic [STATE_W:0] zero_step(input logic [STATE_W-1:0] from);
+    logic [STATE_W-1:0] next;
+    logic msb;
+    logic s;
+    msb  = from[trellis.nu-1];
+    next = (from << 1) & state_mask;
+    s    = trellis.lab_c[next][msb][0];
+    next = next | STATE_W'(s);
+    return {trellis.lab_m[next][msb], next};
+  endfunction
+
+  // Follow the edge leaving a state with the given input bit
+  function automatic logic [STATE_W-1:0] input_step(input logic [STATE_W-1:0] from, input logic m);
+    logic [STATE_W-1:0] next;
+    logic msb;
+    msb  = from[trellis.nu-1];
+    next = (from << 1) & state_mask;
+    return next | STATE_W'(trellis.lab_m[next][msb] != m);
+  endfunction
+
+  // W-step zero-output map applied to a state, one column per state bit
+  column_t [NU_MAX-1:0] phi;
+
+  function automatic logic [STATE_W-1:0] phi_apply(input logic [STATE_W-1:0] x);
+    logic [STATE_W-1:0] result;
+    result = '0;
+    for (int k = 0; k < NU_MAX; k++) begin
+      if (x[k]) result ^= phi[k];
+    end
+    return result;
+  endfunction
+
+  // Walk the unit states along zero-output edges for W steps while the half runs
+  logic [W_W-1:0] phi_count;
+  logic phi_ready;
+
+  assign phi_ready = phi_count == der.w;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phi       <= '0;
+      phi_count <= '0;
+    end else if (load) begin
+      for (int k = 0; k < NU_MAX; k++) begin
+        phi[k] <= column_t'(1 << k) & state_mask;
+      end
+      phi_count <= '0;
+    end else if (!phi_ready) begin
+      for (int k = 0; k < NU_MAX; k++) begin
+        phi[k] <= zero_step(phi[k]) [STATE_W-1:0];
+      end
+      phi_count <= phi_count + 1'b1;
+    end
+  end
+
+  // Encode each lane's decided inputs from state 0
+  logic [S-1:0][STATE_W-1:0] end_state;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_state <= '0;
+    end else if (load) begin
+      end_state <= '0;
+    end else begin
+      for (int t = 0; t < S; t++) begin
+        if (own_valid[t]) end_state[t] <= input_step(end_state[t], own_hard_m[t]);
+      end
+    end
+  end
+
+  // Chain the boundary states, x(t) = e(t - 1) ^ phi(x(t - 1)), one segment per clock
+  logic chaining;
+  logic [CHAIN_W-1:0] chain_index;
+  logic [STATE_W-1:0] chain_state;
+  logic [STATE_W-1:0] chain_next;
+  logic [S-1:0][STATE_W-1:0] walk_state;
+  logic pass_run;
+  logic pass_go;
+
+  assign chain_next = end_state[LANE_W'(chain_index-1'b1)] ^ phi_apply(chain_state);
+  assign pass_go = chaining && phi_ready && chain_index == CHAIN_W'(S);
+
+  // Step the zero-output walk of each lane with the pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chaining    <= 1'b0;
+      chain_index <= '0;
+      chain_state <= '0;
+      walk_state  <= '0;
+    end else if (kill) begin
+      chaining <= 1'b0;
+    end else if (start) begin
+      chaining      <= 1'b1;
+      chain_index   <= CHAIN_W'(1);
+      chain_state   <= '0;
+      walk_state[0] <= '0;
+    end else if (chaining && phi_ready) begin
+      if (chain_index == CHAIN_W'(S)) begin
+        chaining <= 1'b0;
+      end else begin
+        chain_state                      <= chain_next;
+        walk_state[LANE_W'(chain_index)] <= chain_next;
+        chain_index                      <= chain_index + 1'b1;
+      end
+    end else if (pass_run) begin
+      for (int t = 0; t < S; t++) begin
+        walk_state[t] <= zero_step(walk_state[t]) [STATE_W-1:0];
+      end
+    end
+  end
+
+  // Advance a second interleaver generator to the first owned position while the half warms up
+  logic [WARMUP_W-1:0] warm_count;
+  logic qpp_advance;
+  logic qpp_active;
+  logic [S-1:0][LANE_W-1:0] qpp_bank;
+  logic [W_W-1:0] qpp_offset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      warm_count <= '0;
+    end else if (load) begin
+      warm_count <= WARMUP_W'(WARMUP);
+    end else if (warm_count != '0) begin
+      warm_count <= warm_count - 1'b1;
+    end
+  end
+
+  assign qpp_advance = (warm_count != '0 && !load) || pass_run;
+
+  rsc_qpp_gen #(
+      .S(S)
+  ) u_qpp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .load            (load),
+      .advance         (qpp_advance),
+      .w               (der.w),
+      .start_bank_pi   (der.qpp_bank_pi),
+      .start_off_pi    (der.qpp_off_pi),
+      .start_bank_delta(der.qpp_bank_delta),
+      .start_off_delta (der.qpp_off_delta),
+      .bank_dd         (der.qpp_bank_dd),
+      .off_dd          (der.qpp_off_dd),
+      .active          (qpp_active),
+      .bank            (qpp_bank),
+      .offset          (qpp_offset)
+  );
+
+  // Pass over local offsets 0 .. W-1, each lane reads its own bank
+  logic [W_W-1:0] position;
+  logic last_position;
+
+  assign last_position = position == der.w - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_run <= 1'b0;
+      position <= '0;
+    end else if (kill) begin
+      pass_run <= 1'b0;
+    end else if (pass_go) begin
+      pass_run <= 1'b1;
+      position <= '0;
+    end else if (pass_run) begin
+      position <= position + 1'b1;
+      if (last_position) pass_run <= 1'b0;
+    end
+  end
+
+  assign o2i_req  = pass_run ? '1 : '0;
+  assign o2i_addr = WORD_W'(position >> 1);
+
+  // Register the read data, then select and negate
+  logic read_valid;
+  logic read_last;
+  logic read_odd;
+  logic [WORD_W-1:0] read_word;
+  logic [S-1:0] read_flip;
+  logic [S-1:0][LANE_W-1:0] read_bank;
+  logic [W_W-1:0] read_offset;
+  logic data_valid;
+  logic data_last;
+  logic data_odd;
+  logic [WORD_W-1:0] data_word;
+  logic [S-1:0] data_flip;
+  logic [S-1:0][LANE_W-1:0] data_bank;
+  logic [W_W-1:0] data_offset;
+  logic [S-1:0][EXT_PAIR_W-1:0] data_pair;
+  logic [S-1:0][1:0] data_parity;
+  logic write_valid;
+  logic write_last;
+  llr_t [S-1:0] write_value;
+  logic [S-1:0][LANE_W-1:0] write_bank;
+  logic [W_W-1:0] write_offset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid  <= 1'b0;
+      read_last   <= 1'b0;
+      data_valid  <= 1'b0;
+      data_last   <= 1'b0;
+      write_valid <= 1'b0;
+      write_last  <= 1'b0;
+    end else begin
+      read_valid  <= pass_run && !kill;
+      read_last   <= pass_run && !kill && last_position;
+      data_valid  <= read_valid && !kill;
+      data_last   <= read_last && !kill;
+      write_valid <= data_valid && !kill;
+      write_last  <= data_last && !kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_odd    <= position[0];
+    read_word   <= WORD_W'(position >> 1);
+    read_bank   <= qpp_bank;
+    read_offset <= qpp_offset;
+    for (int t = 0; t < S; t++) begin
+      read_flip[t] <= zero_step(walk_state[t]) [STATE_W];
+    end
+    data_odd    <= read_odd;
+    data_word   <= read_word;
+    data_flip   <= read_flip;
+    data_bank   <= read_bank;
+    data_offset <= read_offset;
+    data_pair   <= o2i_rdata;
+    data_parity <= o2i_parity_err;
+    for (int t = 0; t < S; t++) begin
+      llr_t value;
+      value = data_odd ? data_pair[t][EXT_PAIR_W-1-:LLR_W] : data_pair[t][LLR_W-1:0];
+      write_value[t] <= data_flip[t] ? -value : value;
+    end
+    write_bank   <= data_bank;
+    write_offset <= data_offset;
+  end
+
+  // Write each lane to the bank of its interleaved position
+  always_comb begin
+    for (int b = 0; b < S; b++) begin
+      i2o_req[b] = 1'b0;
+      i2o_addr[b] = WORD_W'(write_offset >> 1);
+      i2o_wdata[b] = '0;
+      i2o_wmask[b] = write_offset[0] ? {{LLR_W{1'b1}}, {LLR_W{1'b0}}} :
+          {{LLR_W{1'b0}}, {LLR_W{1'b1}}};
+      for (int t = 0; t < S; t++) begin
+        if (write_valid && write_bank[t] == LANE_W'(b)) begin
+          i2o_req[b]   = 1'b1;
+          i2o_wdata[b] = {write_value[t], write_value[t]};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+    end else begin
+      done <= write_valid && write_last && !kill;
+    end
+  end
+
+  // Check parity of every word read
+  logic [S-1:0] o2i_bad;
+
+  always_comb begin
+    for (int b = 0; b < S; b++) begin
+      o2i_bad[b] = data_valid && data_parity[b][data_odd];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_err <= 1'b0;
+    end else begin
+      parity_err <= |o2i_bad && !kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    parity_mem  <= MEM_EXT_O2I;
+    parity_addr <= '0;
+    for (int b = S - 1; b >= 0; b--) begin
+      if (o2i_bad[b]) begin
+        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(data_word);
+      end
+    end
+  end
+
+  // Only the interleaver fields and W are used from the derived values
+  logic unused;
+  assign unused = ^{der, qpp_active, trellis};
+
+endmodule
