@@ -4,6 +4,7 @@ dv/ctrl/rsc_job_engine_chk.sv
 dv/dp/rsc_decoder_chk.sv
 dv/dp/rsc_outer_gearbox_chk.sv
 dv/dp/rsc_qpp_gen_chk.sv
+dv/dp/rsc_inner_pass_chk.sv
 dv/regfile/rsc_regfile_chk.sv
 dv/rx/rsc_frame_sync_chk.sv
 dv/rx/rsc_ingress_chk.sv

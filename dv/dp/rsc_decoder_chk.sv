@@ -23,6 +23,14 @@ module rsc_decoder_chk
     input logic [     S-1:0][    WORD_W-1:0] out_o2i_addr,
     input logic [     S-1:0][EXT_PAIR_W-1:0] out_o2i_wmask,
 
+    // E_o2i in the first inner half of a general code: inner-order writes, then pass reads
+    input logic [     S-1:0]                 ord_req,
+    input logic [     S-1:0][    WORD_W-1:0] ord_addr,
+    input logic [     S-1:0][EXT_PAIR_W-1:0] ord_wmask,
+    input logic [     S-1:0]                 pass_o2i_req,
+    input logic [WORD_W-1:0]                 pass_o2i_addr,
+    input logic                              pass_o2i_lane,
+
     // E_i2o: outer reads, inner writes
     input logic [     S-1:0]                 out_i2o_req,
     input logic [WORD_W-1:0]                 out_i2o_addr,
@@ -31,6 +39,10 @@ module rsc_decoder_chk
     input logic [     S-1:0]                 in_i2o_req,
     input logic [     S-1:0][    WORD_W-1:0] in_i2o_addr,
     input logic [     S-1:0][EXT_PAIR_W-1:0] in_i2o_wmask,
+    input logic                              pass_start,
+    input logic [     S-1:0]                 pass_i2o_req,
+    input logic [     S-1:0][    WORD_W-1:0] pass_i2o_addr,
+    input logic [     S-1:0][EXT_PAIR_W-1:0] pass_i2o_wmask,
 
     // Decision memory
     input logic                                  dec_buffer,
@@ -46,10 +58,14 @@ module rsc_decoder_chk
   // One access per bank per clock
   for (genvar b = 0; b < S; b++) begin : g_bank
     a_o2i_one_access :
-    assert property (@(posedge clk) disable iff (!rst_n) !(in_o2i_req[b] && out_o2i_req[b]));
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {in_o2i_req[b], out_o2i_req[b], ord_req[b], pass_o2i_req[b]}
+    ));
 
     a_i2o_one_access :
-    assert property (@(posedge clk) disable iff (!rst_n) !(out_i2o_req[b] && in_i2o_req[b]));
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {out_i2o_req[b], in_i2o_req[b], pass_i2o_req[b]}
+    ));
 
     a_dec_one_access :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -61,12 +77,18 @@ module rsc_decoder_chk
   bit i2o_written[S][EXT_DEPTH][2];
   bit dec_written[2][S][DEC_DEPTH];
   bit dec_half_written[S][DEC_DEPTH];
+  bit pass_written[S][EXT_DEPTH][2];
   logic read_unwritten;
   logic two_writers;
+  logic pass_twice;
 
   always @(posedge clk) begin
     read_unwritten = 1'b0;
     two_writers = 1'b0;
+    pass_twice = 1'b0;
+    if (!rst_n || job_start || pass_start) begin
+      pass_written = '{default: '{default: '{default: 1'b0}}};
+    end
     if (!rst_n || job_start) begin
       o2i_written = '{default: '{default: '{default: 1'b0}}};
       i2o_written = '{default: '{default: '{default: 1'b0}}};
@@ -79,6 +101,9 @@ module rsc_decoder_chk
       for (int b = 0; b < S; b++) begin
         // Reads of words this job has not written
         if (in_o2i_req[b] && !o2i_written[b][in_o2i_addr][in_o2i_lane]) begin
+          read_unwritten = 1'b1;
+        end
+        if (pass_o2i_req[b] && !o2i_written[b][pass_o2i_addr][pass_o2i_lane]) begin
           read_unwritten = 1'b1;
         end
         if (out_i2o_req[b]) begin
@@ -100,6 +125,14 @@ module rsc_decoder_chk
           if (in_i2o_req[b] && in_i2o_wmask[b][lane*LLR_W]) begin
             i2o_written[b][in_i2o_addr[b]][lane] = 1'b1;
           end
+          if (ord_req[b] && ord_wmask[b][lane*LLR_W]) begin
+            o2i_written[b][ord_addr[b]][lane] = 1'b1;
+          end
+          if (pass_i2o_req[b] && pass_i2o_wmask[b][lane*LLR_W]) begin
+            if (pass_written[b][pass_i2o_addr[b]][lane]) pass_twice = 1'b1;
+            pass_written[b][pass_i2o_addr[b]][lane] = 1'b1;
+            i2o_written[b][pass_i2o_addr[b]][lane]  = 1'b1;
+          end
         end
         if (dec_wr_req[b]) begin
           if (dec_half_written[b][dec_wr_addr[b]]) two_writers = 1'b1;
@@ -116,6 +149,10 @@ module rsc_decoder_chk
   a_one_writer_per_word :
   assert property (@(posedge clk) disable iff (!rst_n) !two_writers);
 
+  // Every E_i2o value is written once by a correction pass
+  a_pass_writes_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !pass_twice);
+
 endmodule
 
 bind rsc_decoder rsc_decoder_chk #(
@@ -123,29 +160,39 @@ bind rsc_decoder rsc_decoder_chk #(
     .EXT_DEPTH(EXT_DEPTH),
     .DEC_DEPTH(DEC_DEPTH)
 ) u_decoder_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_start    (job.start),
-    .outer_start  (outer_start),
-    .in_o2i_req   (in_o2i_req),
-    .in_o2i_addr  (in_o2i_addr),
-    .in_o2i_lane  (u_inner.qpp_offset[0]),
-    .out_o2i_req  (out_o2i_req),
-    .out_o2i_addr (out_o2i_addr),
-    .out_o2i_wmask(out_o2i_wmask),
-    .out_i2o_req  (out_i2o_req),
-    .out_i2o_addr (out_i2o_addr),
-    .out_i2o_odd  (u_outer_reader.offset[0]),
-    .out_i2o_count(u_outer_reader.count),
-    .in_i2o_req   (in_i2o_req),
-    .in_i2o_addr  (in_i2o_addr),
-    .in_i2o_wmask (in_i2o_wmask),
-    .dec_buffer   (dec_buffer),
-    .dec_wr_req   (dec_wr_req),
-    .dec_wr_addr  (dec_wr_addr),
-    .rd_req       (rd_req),
-    .rd_both      (rd_both),
-    .rd_buffer    (rd_buffer),
-    .rd_bank      (rd_bank),
-    .rd_addr      (rd_addr)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_start     (job.start),
+    .outer_start   (outer_start),
+    .in_o2i_req    (in_o2i_req),
+    .in_o2i_addr   (in_o2i_addr),
+    .in_o2i_lane   (u_inner.qpp_offset[0]),
+    .out_o2i_req   (out_o2i_req),
+    .out_o2i_addr  (out_o2i_addr),
+    .out_o2i_wmask (out_o2i_wmask),
+    .ord_req       (ord_req),
+    .ord_addr      (ord_addr),
+    .ord_wmask     (ord_wmask),
+    .pass_o2i_req  (pass_o2i_req),
+    .pass_o2i_addr (pass_o2i_addr),
+    .pass_o2i_lane (u_correct.position[0]),
+    .out_i2o_req   (out_i2o_req),
+    .out_i2o_addr  (out_i2o_addr),
+    .out_i2o_odd   (u_outer_reader.offset[0]),
+    .out_i2o_count (u_outer_reader.count),
+    .in_i2o_req    (in_i2o_req),
+    .in_i2o_addr   (in_i2o_addr),
+    .in_i2o_wmask  (in_i2o_wmask),
+    .pass_start    (u_correct.pass_go),
+    .pass_i2o_req  (pass_i2o_req),
+    .pass_i2o_addr (pass_i2o_addr),
+    .pass_i2o_wmask(pass_i2o_wmask),
+    .dec_buffer    (dec_buffer),
+    .dec_wr_req    (dec_wr_req),
+    .dec_wr_addr   (dec_wr_addr),
+    .rd_req        (rd_req),
+    .rd_both       (rd_both),
+    .rd_buffer     (rd_buffer),
+    .rd_bank       (rd_bank),
+    .rd_addr       (rd_addr)
 );
