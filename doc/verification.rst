@@ -20,8 +20,9 @@ Testbench          What it covers
                    reliability rules, ties, erasures, maximum magnitudes, windows with and without an end, idle
                    clocks, reset in mid-window
 ``rsc_dp_tb``      the decode datapath with its real engines: every extrinsic of every half, every decision, the
-                   iteration count, ``corrected_bits``, the status and the output words, for every rate and both
-                   builds, with parity, bus error and abort cases
+                   iteration count, ``corrected_bits``, the status and the output words, for every rate, both
+                   builds and both inner-code classes, with parity, bus error and abort cases, including an
+                   abort and a parity error in the correction pass of a general code
 ``rsc_rx_tb``      ingress, synchronizer and LLR store: acquisition, inversion, stalls, slips on one or both
                    channels, loss, back-pressure, the buffer swap and the slip recovery trials
 ``rsc_ctrl_tb``    job engine and AXI manager with stub units: rings, descriptor checks, aborts, AXI errors on

@@ -15,6 +15,7 @@ module rsc_dp_tb;
   localparam int unsigned ERR_BANK_LSB = 16;
   localparam int unsigned ERR_BUFFER_LSB = 20;
   localparam int unsigned DEC_FLIP_WORD = 1;
+  localparam int unsigned PASS_FLIP_WORD = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -44,6 +45,8 @@ module rsc_dp_tb;
   int abort_iteration = 0;
   int abort_delay = 0;
   int dec_flip_iteration = 0;
+  int pass_abort_delay = -1;
+  bit pass_flip = 1'b0;
   bit kill_parity = 1'b0;
   int kill_parity_count = 0;
   mem_id_e exp_err_mem = MEM_FRAME;
@@ -373,6 +376,7 @@ module rsc_dp_tb;
     if (rst_n) begin
       if (dut.inner_start) begin
         wr_i2o = '{default: 1'b0};
+        wr_o2i = '{default: 1'b0};
       end
       if (dut.outer_start) begin
         wr_o2i = '{default: 1'b0};
@@ -405,6 +409,31 @@ module rsc_dp_tb;
       exp_err_mem = MEM_EXT_O2I;
       exp_err_addr = '0;
       flip_iteration = 0;
+    end
+  end
+
+  // Count the clocks of the boundary chain and the correction pass
+  longint unsigned pass_start_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.known_starts && dut.sched_done) begin
+      pass_start_cycle = cycle;
+    end
+    if (rst_n && dut.known_starts && dut.inner_done) begin
+      $display("[%0t] boundary chain and correction pass: %0d cycles", $time,
+               cycle - pass_start_cycle);
+    end
+  end
+
+  // Flip a stored E_o2i bit of the last bank after the first inner half, before the pass reads it
+  always @(posedge clk) begin
+    if (rst_n && pass_flip && dut.known_starts && dut.sched_done) begin
+      $display("[%0t] flipping a bit of E_o2i bank %0d word %0d before the correction pass", $time,
+               S - 1, PASS_FLIP_WORD);
+      dut.u_e_o2i.g_bank[S-1].u_ram.flip_bit(PASS_FLIP_WORD, 0);
+      exp_err_mem = MEM_EXT_O2I;
+      exp_err_addr = (AXI_ADDR_W'(S - 1) << ERR_BANK_LSB) | AXI_ADDR_W'(PASS_FLIP_WORD);
+      pass_flip = 1'b0;
     end
   end
 
@@ -461,6 +490,8 @@ module rsc_dp_tb;
     void'($value$plusargs("abort_delay=%d", abort_delay));
     void'($value$plusargs("dec_flip_iter=%d", dec_flip_iteration));
     kill_parity = $test$plusargs("kill_parity");
+    void'($value$plusargs("pass_abort=%d", pass_abort_delay));
+    pass_flip = $test$plusargs("pass_flip");
     void'($value$plusargs("jobs=%d", jobs));
     void'($urandom(seed));
 
@@ -545,6 +576,16 @@ module rsc_dp_tb;
                      abort_iteration);
             job.stop <= 1'b1;
           end
+
+          // Abort while the correction pass runs
+          if (pass_abort_delay >= 0 && run == 0) begin
+            do begin
+              @(posedge clk);
+            end while (!dut.u_correct.pass_go);
+            repeat (pass_abort_delay) @(posedge clk);
+            $display("[%0t] abort request in the correction pass", $time);
+            job.stop <= 1'b1;
+          end
         end
       join_none
       while (!job.done) @(posedge clk);
@@ -606,6 +647,7 @@ module rsc_dp_tb;
       if (kill_parity_count == 0) fail("no frame read was issued while the feed was killed");
     end
     if (dec_flip_iteration > 0) fail("the decision bit was never flipped");
+    if (pass_flip) fail("the E_o2i bit was never flipped before a correction pass");
 
     if (errors == 0) begin
       $display("PASS: %0d halves checked", halves_checked);
