@@ -745,7 +745,7 @@ task automatic test_table_commit();
 
   bring_up(cfg);
   new_inner = inner_rows;
-  foreach (new_inner[e]) new_inner[e][0] = ~new_inner[e][0];
+  foreach (new_inner[e]) new_inner[e][2] = ~new_inner[e][2];
 
   note("inner table commit during an encode");
   frames_before = sink.frames();
