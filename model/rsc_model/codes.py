@@ -69,6 +69,27 @@ def transposed_inner_7():
     return rows
 
 
+def transposed_inner_5_7():
+    """(1 + D^2)/(1 + D + D^2) in transposed form: y = u + s1, s1' = s2 + y, s2' = u + y, state (s1 << 1) | s2."""
+    rows = []
+    for s1 in (0, 1):
+        for s2 in (0, 1):
+            for u in (0, 1):
+                y = u ^ s1
+                rows.append(((s1 << 1) | s2, ((s2 ^ y) << 1) | (u ^ y), u, y))
+    rows.sort(key=lambda row: (row[0], row[2]))
+    return rows
+
+
+def feedforward_rate1(forward, nu):
+    """Rate-1 feedforward code, output in c[0]."""
+    rows = []
+    for q in range(1 << nu):
+        for u in (0, 1):
+            rows.append((q, ((q << 1) | u) & ((1 << nu) - 1), u, (u & forward[0]) ^ _taps(q, forward)))
+    return rows
+
+
 def _relabel(rows, mapping):
     return [(mapping[qs], mapping[qe], m, c) for qs, qe, m, c in rows]
 
@@ -92,9 +113,14 @@ INNER = {
     "rec_7_t": (transposed_inner_7(), 2),
     "rec_8": (recursive_rate1([1, 0, 1, 1], [1, 0, 0, 0], 3), 3),
     "rec_16": (recursive_rate1([1, 0, 0, 1, 1], [1, 0, 0, 0, 0], 4), 4),
+    # general codes: (1 + D^2)/(1 + D + D^2), (1 + D + D^3)/(1 + D^2 + D^3), (1 + D + D^2 + D^4)/(1 + D^3 + D^4)
+    "rec_4_n": (recursive_rate1([1, 1, 1], [1, 0, 1], 2), 2),
+    "rec_4_n_t": (transposed_inner_5_7(), 2),
     "rec_8_n": (recursive_rate1([1, 0, 1, 1], [1, 1, 0, 1], 3), 3),
     "rec_16_n": (recursive_rate1([1, 0, 0, 1, 1], [1, 1, 1, 0, 1], 4), 4),
 }
+
+_rec_4_n = INNER["rec_4_n"][0]
 
 _bad_degree = list(FF75)
 _bad_degree[1] = (0, 2, 1, _bad_degree[1][3])
@@ -113,6 +139,9 @@ MALFORMED = {
                    (2, 0, 0, 2), (2, 3, 1, 1), (3, 1, 0, 3), (3, 2, 1, 0)], 2),
     "bad_range": (_bad_range, 2),
     "bad_inner_c1": ([(qs, qe, m, c | 2) for qs, qe, m, c in INNER["acc"][0]], 1),
+    "bad_inner_ff": (feedforward_rate1([1, 0, 1], 2), 2),
+    "bad_inner_nonlinear": ([(qs, qe, m, c ^ (qs == 3)) for qs, qe, m, c in _rec_4_n], 2),
+    "bad_inner_same": ([(qs, qe, m, 0 if qs == 2 else c) for qs, qe, m, c in _rec_4_n], 2),
 }
 
 DEFAULT_OUTER = "ff75_lsb"
@@ -126,7 +155,7 @@ def table(name):
     if name in INNER:
         return INNER[name][0], INNER[name][1], True
     if name in MALFORMED:
-        return MALFORMED[name][0], MALFORMED[name][1], name == "bad_inner_c1"
+        return MALFORMED[name][0], MALFORMED[name][1], name.startswith("bad_inner")
     raise KeyError("unknown code %s" % name)
 
 

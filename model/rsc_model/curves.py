@@ -29,13 +29,20 @@ def run_batch(task):
     fixed_llr = channel.combine(channel.quantise(received, settings["q_scale"]), None, enable_b=False)
     schedule = decoder.Schedule(slot, settings["engines"])
     fixed = decoder.decode(slot, outer, inner, fixed_llr, settings["engines"], settings["iterations"],
-                           schedule=schedule)
+                           schedule=schedule, later=settings["later"])
     floating = decoder.decode(slot, outer, inner, received * settings["q_scale"], settings["engines"],
-                              settings["iterations"], fixed=False, schedule=schedule)
+                              settings["iterations"], fixed=False, schedule=schedule, later=settings["later"])
     wrong_fixed = fixed.decisions != data
     wrong_float = floating.decisions != data
-    return (data.size, int(wrong_fixed.sum()), int(wrong_float.sum()), int(wrong_fixed.any(axis=1).sum()),
-            int(wrong_float.any(axis=1).sum()))
+    counts = (data.size, int(wrong_fixed.sum()), int(wrong_float.sum()), int(wrong_fixed.any(axis=1).sum()),
+              int(wrong_float.any(axis=1).sum()))
+
+    # decode the same frames in fixed point on one engine
+    if settings["whole"]:
+        whole = decoder.decode(slot, outer, inner, fixed_llr, 1, settings["iterations"])
+        wrong_whole = whole.decisions != data
+        return counts + (int(wrong_whole.sum()), int(wrong_whole.any(axis=1).sum()))
+    return counts + (0, 0)
 
 
 def crossing(points, column):
@@ -68,6 +75,10 @@ def main(argv=None):
     parser.add_argument("--scale", type=int, default=12)
     parser.add_argument("--outer", default=codes.DEFAULT_OUTER)
     parser.add_argument("--inner", default=codes.DEFAULT_INNER)
+    parser.add_argument("--whole-frame", action="store_true",
+                        help="also decode on one engine and report the distance of the segment schedule")
+    parser.add_argument("--later", choices=[decoder.WARMUP, decoder.BOUNDARY], default=decoder.WARMUP,
+                        help="inner halves after the first of a general inner code")
     parser.add_argument("--out", default="/work/build/model")
     args = parser.parse_args(argv)
 
@@ -75,35 +86,46 @@ def main(argv=None):
     signal.signal(signal.SIGTERM, lambda *_: sys.exit(1))
 
     settings = {"k": args.k, "scale": args.scale, "outer": args.outer, "inner": args.inner, "frames": args.frames,
-                "q_scale": 8.0, "engines": 8 if args.build == "large" else 2, "iterations": args.iterations}
+                "q_scale": 8.0, "engines": 8 if args.build == "large" else 2, "iterations": args.iterations,
+                "whole": args.whole_frame, "later": args.later}
+    columns = ["fixed", "float"] + (["whole"] if args.whole_frame else [])
     os.makedirs(args.out, exist_ok=True)
     print("curves: K %d rate 1/2, %s + %s, %d iterations, scale %d/16, %s build, %d workers" %
           (args.k, args.outer, args.inner, args.iterations, args.scale, args.build, args.workers), flush=True)
+    if codes.trellis(args.inner).general:
+        print("curves: general inner code, later inner halves by %s" % args.later, flush=True)
 
     measured = {}
     started = time.time()
     with multiprocessing.Pool(args.workers) as pool:
 
         def measure(ebn0):
-            bits = errors_fixed = errors_float = frames_fixed = frames_float = 0
+            bits = errors_fixed = errors_float = frames_fixed = frames_float = errors_whole = frames_whole = 0
             seed = 0
             while True:
                 tasks = [(ebn0, seed + i, settings) for i in range(args.workers)]
                 seed += args.workers
-                for count, fixed, floating, frame_fixed, frame_float in pool.imap_unordered(run_batch, tasks):
+                for counts in pool.imap_unordered(run_batch, tasks):
+                    count, fixed, floating, frame_fixed, frame_float, whole, frame_whole = counts
                     bits += count
                     errors_fixed += fixed
                     errors_float += floating
                     frames_fixed += frame_fixed
                     frames_float += frame_float
-                print("  %.2f dB: %d bits, fixed %d errors, float %d errors (%.0f s)" %
-                      (ebn0, bits, errors_fixed, errors_float, time.time() - started), flush=True)
+                    errors_whole += whole
+                    frames_whole += frame_whole
+                print("  %.2f dB: %d bits, fixed %d errors, float %d errors%s (%.0f s)" %
+                      (ebn0, bits, errors_fixed, errors_float,
+                       ", whole frame %d errors" % errors_whole if args.whole_frame else "", time.time() - started),
+                      flush=True)
                 enough = bits >= args.bits and min(errors_fixed, errors_float) >= args.errors
                 if enough or bits >= args.max_bits:
                     break
             measured[ebn0] = {"bits": bits, "fixed": errors_fixed / bits, "float": errors_float / bits,
-                              "errors_fixed": errors_fixed, "errors_float": errors_float,
-                              "frames": bits // settings["k"], "frames_fixed": frames_fixed, "frames_float": frames_float}
+                              "whole": errors_whole / bits, "errors_fixed": errors_fixed,
+                              "errors_float": errors_float, "errors_whole": errors_whole,
+                              "frames": bits // settings["k"], "frames_fixed": frames_fixed, "frames_float": frames_float,
+                              "frames_whole": frames_whole}
             return measured[ebn0]
 
         if args.points:
@@ -113,12 +135,12 @@ def main(argv=None):
             # walk down until both curves are above the target, then up until both are below it
             ebn0 = round(args.start, 3)
             row = measure(ebn0)
-            while min(row["fixed"], row["float"]) < TARGET_BER and ebn0 - args.step >= args.low:
+            while min(row[c] for c in columns) < TARGET_BER and ebn0 - args.step >= args.low:
                 ebn0 = round(ebn0 - args.step, 3)
                 row = measure(ebn0)
             ebn0 = max(measured)
             row = measured[ebn0]
-            while max(row["fixed"], row["float"]) >= TARGET_BER and ebn0 + args.step <= args.stop:
+            while max(row[c] for c in columns) >= TARGET_BER and ebn0 + args.step <= args.stop:
                 ebn0 = round(ebn0 + args.step, 3)
                 row = measure(ebn0)
     results = sorted(measured.items())
@@ -129,13 +151,18 @@ def main(argv=None):
     with open(path, "w") as handle:
         handle.write("# K %d rate 1/2, %s + %s, %d iterations, scale %d/16, S = %d\n" %
                      (args.k, args.outer, args.inner, args.iterations, args.scale, settings["engines"]))
-        handle.write("%8s %10s %10s %12s %10s %12s %8s %10s %10s\n" %
+        if codes.trellis(args.inner).general:
+            handle.write("# general inner code, later inner halves by %s\n" % args.later)
+        whole_head = " %10s %12s %10s" % ("err_whole", "ber_whole", "fe_whole") if args.whole_frame else ""
+        handle.write("%8s %10s %10s %12s %10s %12s %8s %10s %10s%s\n" %
                      ("ebn0_db", "bits", "err_fixed", "ber_fixed", "err_float", "ber_float", "frames", "fe_fixed",
-                      "fe_float"))
+                      "fe_float", whole_head))
         for ebn0, row in results:
-            handle.write("%8.2f %10d %10d %12.4e %10d %12.4e %8d %10d %10d\n" %
+            whole_row = (" %10d %12.4e %10d" % (row["errors_whole"], row["whole"], row["frames_whole"])
+                         if args.whole_frame else "")
+            handle.write("%8.2f %10d %10d %12.4e %10d %12.4e %8d %10d %10d%s\n" %
                          (ebn0, row["bits"], row["errors_fixed"], row["fixed"], row["errors_float"], row["float"],
-                          row["frames"], row["frames_fixed"], row["frames_float"]))
+                          row["frames"], row["frames_fixed"], row["frames_float"], whole_row))
         lines = []
         if fixed_db is None or float_db is None:
             lines.append("BER %.0e not crossed by both curves" % TARGET_BER)
@@ -146,6 +173,16 @@ def main(argv=None):
             lines.append("floating-point Eb/N0 at BER %.0e: %.3f dB" % (TARGET_BER, float_db))
             lines.append("fixed-point loss: %.3f dB (limit %.1f dB)" % (loss, LOSS_LIMIT_DB))
             verdict = loss <= LOSS_LIMIT_DB
+
+        # report the whole-frame decode beside the segment schedule
+        if args.whole_frame:
+            whole_db = crossing(results, "whole")
+            if whole_db is None or fixed_db is None:
+                lines.append("BER %.0e not crossed by the whole-frame and the segment decode" % TARGET_BER)
+            else:
+                lines.append("whole-frame (S = 1) fixed-point Eb/N0 at BER %.0e: %.3f dB" % (TARGET_BER, whole_db))
+                lines.append("segment schedule (S = %d) distance from the whole-frame decode: %.3f dB" %
+                             (settings["engines"], fixed_db - whole_db))
         for line in lines:
             handle.write("# " + line + "\n")
             print(line)

@@ -10,6 +10,8 @@ from .siso import run_windows
 
 OK = 0
 CRC_FAIL = 1
+WARMUP = "warmup"
+BOUNDARY = "boundary"
 
 
 class Schedule:
@@ -39,6 +41,13 @@ class Schedule:
         self.inner_last = last == n - 1
         starts = (np.arange(engines) * w)[:, None]
         self.inner_owned = inside & (self.inner_pos >= starts) & (self.inner_pos < starts + w)
+
+        # windows from a known state at the segment start, for general inner codes
+        length = np.minimum(w + WARMUP_INNER, n - np.arange(engines) * w)
+        columns = int(length.max())
+        self.start_length = length
+        self.start_pos = np.minimum((np.arange(engines) * w)[:, None] + np.arange(columns)[None, :], n - 1)
+        self.start_last = np.arange(engines) * w + length - 1 == n - 1
 
         # outer windows
         windows = [punct.outer_window(t * w - WARMUP_OUTER, t * w + w + WARMUP_OUTER - 1) for t in range(engines)]
@@ -105,6 +114,70 @@ def inner_half(schedule, slot, inner, chan, e_o2i, first_half, fixed=True):
     return e_i2o, z_hat
 
 
+def segment_end_states(inner, start, decisions):
+    """Run the encoder of every lane from its start state over its W input decisions (frames x S x W)."""
+    next_state, _, _, _ = inner.encoder_tables()
+    state = np.array(start, dtype=np.int64)
+    for j in range(decisions.shape[-1]):
+        state = next_state[state, decisions[..., j]]
+    return state
+
+
+def start_windows(schedule, slot, inner, chan, e_o2i, starts, first_half, fixed):
+    """Run every segment from a known start state without warm-up; return ext, hm and hc0 of owned positions."""
+    frames = chan.shape[0]
+    engines = schedule.engines
+    w = schedule.w
+    pos = schedule.start_pos
+    if first_half:
+        a = np.zeros((frames, engines, pos.shape[1]), dtype=chan.dtype)
+    else:
+        a = e_o2i[:, schedule.pi[pos]]
+    b = chan[:, pos]
+    result = run_windows(inner, "inner", slot.rule, slot.scale, _lanes(a, frames, engines), _lanes(b, frames, engines),
+                         np.tile(schedule.start_length, frames), True, np.tile(schedule.start_last, frames), fixed,
+                         np.asarray(starts).reshape(-1))
+    assert result["delivered"][:, :w].all()
+    return [result[name].reshape(frames, engines, -1)[:, :, :w] for name in ("ext_a", "hm", "hc0")]
+
+
+def first_inner_half(schedule, slot, inner, chan, fixed=True):
+    """First inner half of a general code: windows from state 0, boundary chain and correction pass."""
+    frames = chan.shape[0]
+    engines = schedule.engines
+    w = schedule.w
+    zero = np.zeros((frames, engines), dtype=np.int64)
+    ext, hm, hc0 = start_windows(schedule, slot, inner, chan, None, zero, True, fixed)
+
+    # chain the boundary states
+    ends = segment_end_states(inner, zero, hm)
+    images = inner.phi(w)
+    starts = np.zeros((frames, engines), dtype=np.int64)
+    for t in range(1, engines):
+        starts[:, t] = ends[:, t - 1] ^ inner.apply_phi(images, starts[:, t - 1])
+
+    # correct the signs in the pass
+    flips, _ = inner.zero_walk(starts, w)
+    corrected = np.where(flips == 1, -ext, ext)
+    e_i2o = np.zeros(chan.shape, dtype=ext.dtype)
+    e_i2o[:, schedule.pi] = corrected.reshape(frames, -1)
+    z_hat = hc0.reshape(frames, -1).astype(np.uint8)
+    info = {"e_first": ext.reshape(frames, -1), "ends": ends, "starts": starts, "phi": images}
+    return e_i2o, z_hat, info
+
+
+def boundary_inner_half(schedule, slot, inner, chan, e_o2i, starts, fixed=True):
+    """Inner half that starts every segment from its boundary state; return E_i2o, z and the next boundaries."""
+    frames = chan.shape[0]
+    ext, hm, hc0 = start_windows(schedule, slot, inner, chan, e_o2i, starts, False, fixed)
+    ends = segment_end_states(inner, starts, hm)
+    following = np.zeros_like(starts)
+    following[:, 1:] = ends[:, :-1]
+    e_i2o = np.zeros(chan.shape, dtype=ext.dtype)
+    e_i2o[:, schedule.pi] = ext.reshape(frames, -1)
+    return e_i2o, hc0.reshape(frames, -1).astype(np.uint8), following
+
+
 def outer_half(schedule, slot, outer, e_i2o, fixed=True):
     """Return E_o2i and the K information decisions of one outer half."""
     frames = e_i2o.shape[0]
@@ -133,8 +206,12 @@ def outer_half(schedule, slot, outer, e_i2o, fixed=True):
 
 
 def decode(slot, outer, inner, chan, engines, max_iter, stop_crc=False, stop_stable=False, fixed=True,
-           keep_iterations=False, schedule=None):
-    """Decode frames of channel values (frames x N) and return a DecodeResult."""
+           keep_iterations=False, schedule=None, later=WARMUP):
+    """Decode frames of channel values (frames x N) and return a DecodeResult.
+
+    later selects the inner halves after the first of a general code: WARMUP (the specified schedule) or
+    BOUNDARY (every segment from the boundary state of the previous inner half, kept for comparison).
+    """
     chan = np.atleast_2d(np.asarray(chan, dtype=np.int64 if fixed else np.float64))
     frames = chan.shape[0]
     if schedule is None:
@@ -147,17 +224,28 @@ def decode(slot, outer, inner, chan, engines, max_iter, stop_crc=False, stop_sta
     e_o2i = np.zeros(chan.shape, dtype=chan.dtype)
     active = np.arange(frames)
     per_iteration = []
+    boundaries = np.zeros((frames, engines), dtype=np.int64)
 
     for iteration in range(1, max_iter + 1):
         # run both halves on the frames still going
-        e_i2o, z_hat = inner_half(schedule, slot, inner, chan[active], e_o2i[active], iteration == 1, fixed)
+        record = {}
+        if inner.general and iteration == 1:
+            e_i2o, z_hat, record = first_inner_half(schedule, slot, inner, chan[active], fixed)
+            boundaries[active] = record["starts"]
+        elif inner.general and later == BOUNDARY:
+            e_i2o, z_hat, following = boundary_inner_half(schedule, slot, inner, chan[active], e_o2i[active],
+                                                          boundaries[active], fixed)
+            boundaries[active] = following
+        else:
+            e_i2o, z_hat = inner_half(schedule, slot, inner, chan[active], e_o2i[active], iteration == 1, fixed)
         e_o2i_new, decisions = outer_half(schedule, slot, outer, e_i2o, fixed)
         e_o2i[active] = e_o2i_new
         corrected[active] = np.sum(z_hat != chan_hard[active], axis=1)
         final[active] = decisions
         if keep_iterations:
-            per_iteration.append({"frames": active.copy(), "e_i2o": e_i2o, "e_o2i": e_o2i_new,
-                                  "decisions": decisions, "z_hat": z_hat})
+            record.update({"frames": active.copy(), "e_i2o": e_i2o, "e_o2i": e_o2i_new, "decisions": decisions,
+                           "z_hat": z_hat})
+            per_iteration.append(record)
 
         # check the stopping rules in order
         passed = crc.crc_pass(decisions, slot.crc_len, slot.crc_poly) if slot.crc_len else np.zeros(len(active), bool)

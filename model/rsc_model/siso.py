@@ -45,13 +45,14 @@ class Engine:
         self.hard = np.zeros((lanes, count, 3), dtype=np.uint32)
         self.rel = np.zeros((lanes, count, len(self.rel_names), DEPTH), dtype=self.value_type)
 
-    def start(self, lanes, known):
+    def start(self, lanes, known, state=0):
         """Initialise metrics and exchange of the selected lanes for the first step of a window."""
         lanes = np.asarray(lanes, dtype=bool)
         known = np.broadcast_to(np.asarray(known, dtype=bool), lanes.shape)
+        state = np.broadcast_to(np.asarray(state, dtype=np.int64), lanes.shape)
         top = PM_MAX if self.fixed else FLOAT_BIG
         init = np.where(known[:, None], np.full((1, self.states), top), 0).astype(self.value_type)
-        init[:, 0] = 0
+        init[np.arange(len(lanes)), state] = 0
         self.pm[lanes] = init[lanes]
         self.hard[lanes] = 0
         self.rel[lanes] = self.rel_top
@@ -142,10 +143,11 @@ class Engine:
         return (soft - prior) * (self.scale / 16.0)
 
 
-def run_windows(trellis, mode, rule, scale, a, b, length, known, last, fixed=True):
+def run_windows(trellis, mode, rule, scale, a, b, length, known, last, fixed=True, start_state=0):
     """Run one window per lane; window steps are columns 0 .. length - 1 of a and b (lanes x columns).
 
-    Returns the delivered mask and hm, hc1, hc0, ext_a, ext_b per lane and window step.
+    A known window starts in start_state (per lane or common). Returns the delivered mask and hm, hc1, hc0,
+    ext_a, ext_b per lane and window step.
     """
     a = np.asarray(a)
     b = np.asarray(b)
@@ -153,7 +155,7 @@ def run_windows(trellis, mode, rule, scale, a, b, length, known, last, fixed=Tru
     length = np.broadcast_to(np.asarray(length), (lanes,))
     last = np.broadcast_to(np.asarray(last, dtype=bool), (lanes,))
     engine = Engine(trellis, mode, rule, scale, fixed, lanes)
-    engine.start(np.ones(lanes, dtype=bool), known)
+    engine.start(np.ones(lanes, dtype=bool), known, start_state)
     shape = (lanes, columns)
     delivered = np.zeros(shape, dtype=bool)
     hard = {name: np.zeros(shape, dtype=np.int64) for name in engine.HARD}

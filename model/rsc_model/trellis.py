@@ -7,6 +7,8 @@ import numpy as np
 NU_MAX = 4
 M_MAX = 1 << NU_MAX
 NU_WIDTH = 3
+FEEDBACK = "feedback"
+GENERAL = "general"
 
 
 def edge_value(q_start, q_end, m, c):
@@ -27,10 +29,58 @@ class Trellis:
     lab_c: np.ndarray = field(default_factory=lambda: np.zeros((M_MAX, 2), dtype=np.uint8))
     tie_pred1: np.ndarray = field(default_factory=lambda: np.zeros(M_MAX, dtype=np.uint8))
     new_number: list = field(default_factory=list)
+    kind: str = ""
+    mask_a: int = 0
+    mask_b: int = 0
 
     @property
     def states(self):
         return 1 << self.nu
+
+    @property
+    def general(self):
+        return self.kind == GENERAL
+
+    def edges(self):
+        """Yield (p, q, m, c) of every edge in the shift-register numbering."""
+        for q in range(self.states):
+            for j in (0, 1):
+                p = (q >> 1) | (j << (self.nu - 1))
+                yield p, q, int(self.lab_m[q, j]), int(self.lab_c[q, j])
+
+    def zero_edges(self):
+        """Return the input bit and end state of the zero-output edge leaving every state."""
+        count = self.states
+        zero_input = np.full(count, -1, dtype=np.int64)
+        zero_next = np.full(count, -1, dtype=np.int64)
+        for p, q, m, c in self.edges():
+            if c & 1 == 0:
+                zero_input[p] = m
+                zero_next[p] = q
+        return zero_input, zero_next
+
+    def zero_walk(self, start, steps):
+        """Walk from the start states (any shape) along zero-output edges; return the inputs and end states."""
+        zero_input, zero_next = self.zero_edges()
+        state = np.array(start, dtype=np.int64)
+        inputs = np.zeros(state.shape + (steps,), dtype=np.uint8)
+        for step in range(steps):
+            inputs[..., step] = zero_input[state]
+            state = zero_next[state]
+        return inputs, state
+
+    def phi(self, steps):
+        """Return Phi_W at the states 2^k, k = 0 .. nu - 1, for W = steps."""
+        _, images = self.zero_walk(1 << np.arange(self.nu), steps)
+        return images
+
+    def apply_phi(self, images, state):
+        """Phi_W of any state from its images at the states 2^k."""
+        state = np.asarray(state, dtype=np.int64)
+        result = np.zeros_like(state)
+        for k, image in enumerate(images):
+            result ^= np.where((state >> k) & 1, image, 0)
+        return result
 
     def predecessors(self):
         """Return pred[q, j] = (q >> 1) | (j << (nu - 1)) for the active states."""
@@ -142,6 +192,38 @@ def renumber(edges, nu, inner=False):
         first_index[q, j] = index
     for q in range(count):
         trellis.tie_pred1[q] = 1 if first_index[q, 1] < first_index[q, 0] else 0
+    if inner:
+        return classify(trellis)
+    return trellis
+
+
+def parity(value):
+    return bin(value).count("1") & 1
+
+
+def classify(trellis):
+    """Put a renumbered inner trellis in the feedback or general class, or mark it invalid."""
+    nu = trellis.nu
+    edges = list(trellis.edges())
+    if all(q & 1 == m for _, q, m, _ in edges):
+        return Trellis(nu=nu, valid=False, reason="inner code not recursive")
+    if all(c & 1 == q & 1 for _, q, _, c in edges):
+        trellis.kind = FEEDBACK
+        return trellis
+
+    # masks from the input-0 edges of the states 2^k
+    mask_a = mask_b = 0
+    for p, q, m, c in edges:
+        if m == 0 and p and p & (p - 1) == 0:
+            k = p.bit_length() - 1
+            mask_a |= (q & 1) << k
+            mask_b |= (c & 1) << k
+    linear = all(q & 1 == parity(mask_a & p) ^ m and c & 1 == parity(mask_b & p) ^ m for p, q, m, c in edges)
+    if not linear:
+        return Trellis(nu=nu, valid=False, reason="inner code not linear with distinct outputs")
+    trellis.kind = GENERAL
+    trellis.mask_a = mask_a
+    trellis.mask_b = mask_b
     return trellis
 
 

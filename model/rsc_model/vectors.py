@@ -161,11 +161,19 @@ def cmd_trellis(args):
     write_cfg(os.path.join(args.out, "cfg.txt"), [
         ("table", "inner" if inner else "outer"), ("nu", nu),
         ("edges", ",".join("0x%03x" % edge_value(*row) for row in rows)),
-        ("valid", int(trellis.valid)), ("trellis", "0x" + trellis.packed_hex())])
-    progress("trellis: valid %d %s, written to %s" % (trellis.valid, trellis.reason, args.out))
+        ("valid", int(trellis.valid)), ("trellis", "0x" + trellis.packed_hex())]
+        + ([("class", trellis.kind)] if trellis.general else []))
+    progress("trellis: valid %d %s, written to %s" % (trellis.valid, trellis.reason or trellis.kind, args.out))
 
 
 # Full decode vectors
+
+def general_items(inner, result):
+    """Configuration lines of a general inner code: its class and Phi_W at the states 2^k."""
+    if not inner.general:
+        return []
+    return [("inner_class", inner.kind), ("phi_w", result.per_iteration[0]["phi"])]
+
 
 def cmd_decode(args):
     engines = BUILDS[args.build]
@@ -196,12 +204,17 @@ def cmd_decode(args):
         ("outer_code", args.outer), ("outer_nu", outer.nu), ("outer_trellis", "0x" + outer.packed_hex()),
         ("outer_edges", edge_list(args.outer)), ("inner_code", args.inner), ("inner_nu", inner.nu),
         ("inner_trellis", "0x" + inner.packed_hex()), ("inner_edges", edge_list(args.inner)),
-        ("ebn0", args.ebn0), ("seed", args.seed), ("data_bits", slot.k - slot.crc_len)])
+        ("ebn0", args.ebn0), ("seed", args.seed), ("data_bits", slot.k - slot.crc_len)] + general_items(inner, result))
     write_lines(os.path.join(args.out, "data.txt"), data[0])
     write_lines(os.path.join(args.out, "data_words.txt"), crc.pack_words(data)[0], "%016x")
     write_lines(os.path.join(args.out, "info.txt"), enc["u"][0])
     write_lines(os.path.join(args.out, "code.txt"), enc["z"][0])
     write_lines(os.path.join(args.out, "chan.txt"), chan[0])
+    if inner.general:
+        first = result.per_iteration[0]
+        write_lines(os.path.join(args.out, "e_first.txt"), first["e_first"][0])
+        write_lines(os.path.join(args.out, "boundary.txt"),
+                    ["%d %d %d" % row for row in zip(range(engines), first["ends"][0], first["starts"][0])], "%s")
     for number, record in enumerate(result.per_iteration, start=1):
         write_lines(os.path.join(args.out, "e_i2o_%d.txt" % number), record["e_i2o"][0])
         write_lines(os.path.join(args.out, "e_o2i_%d.txt" % number), record["e_o2i"][0])

@@ -23,6 +23,62 @@ def kept_bits(slot):
     return kept, index
 
 
+def edge_leaving(inner, state, input_bit=None, output_bit=None):
+    """Return (input, output, end state) of the edge leaving state with the given input or output bit."""
+    nu = inner.nu
+    for s in (0, 1):
+        q = ((state << 1) | s) % (1 << nu)
+        j = state >> (nu - 1)
+        m = int(inner.lab_m[q][j])
+        c = int(inner.lab_c[q][j]) & 1
+        if m == input_bit or c == output_bit:
+            return m, c, q
+    raise ValueError("no such edge")
+
+
+def first_inner_half(slot, inner, chan, engines, perm):
+    """First inner half of a general code, lane by lane."""
+    n = len(chan)
+    w = n // engines
+    raw = [None] * n
+    ends = []
+    for t in range(engines):
+        last = min(t * w + w + 31, n - 1)
+        positions = list(range(t * w, last + 1))
+        state = 0
+        for step, hm, hc1, hc0, ext_a, ext_b in scalar_siso.run_window(
+                inner, "inner", slot.rule, slot.scale, [0] * len(positions), [int(chan[i]) for i in positions],
+                True, last == n - 1):
+            if step < w:
+                raw[t * w + step] = ext_a
+                state = edge_leaving(inner, state, input_bit=hm)[2]
+        ends.append(state)
+
+    # walk the basis states for Phi_W
+    images = []
+    for k in range(inner.nu):
+        state = 1 << k
+        for _ in range(w):
+            state = edge_leaving(inner, state, output_bit=0)[2]
+        images.append(state)
+    starts = [0]
+    for t in range(1, engines):
+        mapped = 0
+        for k in range(inner.nu):
+            if (starts[-1] >> k) & 1:
+                mapped ^= images[k]
+        starts.append(ends[t - 1] ^ mapped)
+
+    # correction pass
+    e_i2o = [None] * n
+    for t in range(engines):
+        state = starts[t]
+        for j in range(w):
+            flip, _, state = edge_leaving(inner, state, output_bit=0)
+            e_i2o[perm[t * w + j]] = -raw[t * w + j] if flip else raw[t * w + j]
+    return e_i2o
+
+
 def decode(slot, outer, inner, chan, engines, iterations):
     """Run a fixed number of iterations and return per iteration (E_i2o, E_o2i, decisions)."""
     kept, n = kept_bits(slot)
@@ -33,18 +89,21 @@ def decode(slot, outer, inner, chan, engines, iterations):
     e_o2i = [0] * n
     history = []
     for iteration in range(iterations):
-        e_i2o = [None] * n
-        for t in range(engines):
-            first = max(t * w - 32, 0)
-            last = min(t * w + w + 31, n - 1)
-            positions = list(range(first, last + 1))
-            a = [0 if iteration == 0 else e_o2i[perm[i]] for i in positions]
-            b = [int(chan[i]) for i in positions]
-            for step, hm, hc1, hc0, ext_a, ext_b in scalar_siso.run_window(
-                    inner, "inner", slot.rule, slot.scale, a, b, first == 0, last == n - 1):
-                i = positions[step]
-                if t * w <= i < t * w + w:
-                    e_i2o[perm[i]] = ext_a
+        if iteration == 0 and inner.kind == "general":
+            e_i2o = first_inner_half(slot, inner, chan, engines, perm)
+        else:
+            e_i2o = [None] * n
+            for t in range(engines):
+                first = max(t * w - 32, 0)
+                last = min(t * w + w + 31, n - 1)
+                positions = list(range(first, last + 1))
+                a = [0 if iteration == 0 else e_o2i[perm[i]] for i in positions]
+                b = [int(chan[i]) for i in positions]
+                for step, hm, hc1, hc0, ext_a, ext_b in scalar_siso.run_window(
+                        inner, "inner", slot.rule, slot.scale, a, b, first == 0, last == n - 1):
+                    i = positions[step]
+                    if t * w <= i < t * w + w:
+                        e_i2o[perm[i]] = ext_a
         e_o2i = [None] * n
         decisions = [None] * slot.k
         for t in range(engines):

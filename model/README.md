@@ -41,6 +41,11 @@ two points for both decoders. Each point runs to at least 1,000,000 bits and 100
 `curves.txt`. The run ends with PASS when the fixed-point loss is at most 0.1 dB. It takes about a quarter of an hour
 on eight cores. `--points`, `--bits` and `--workers` shorten it.
 
+`--whole-frame` also decodes every batch in fixed point on one engine (`S = 1`) and reports the distance of the
+segment schedule from that whole-frame decode at BER 1e-4. For a general inner code, `--later boundary` replaces the
+specified inner halves after the first by halves that start every segment from the boundary state decided in the
+previous inner half. It exists only to compare the two schedules.
+
 ## Named codes
 
 | Name | Use | `nu` | Definition |
@@ -57,13 +62,16 @@ on eight cores. `--points`, `--bits` and `--workers` shorten it.
 | `rec_7_t` | inner | 2 | 1/(1 + D + D^2) in transposed form, state `(s1 << 1) \| s2` |
 | `rec_8` | inner | 3 | 1/(1 + D^2 + D^3) |
 | `rec_16` | inner | 4 | 1/(1 + D^3 + D^4) |
+| `rec_4_n` | inner | 2 | (1 + D^2)/(1 + D + D^2) |
+| `rec_4_n_t` | inner | 2 | (1 + D^2)/(1 + D + D^2) in transposed form, state `(s1 << 1) \| s2` |
 | `rec_8_n` | inner | 3 | (1 + D + D^3)/(1 + D^2 + D^3) |
 | `rec_16_n` | inner | 4 | (1 + D + D^2 + D^4)/(1 + D^3 + D^4) |
 | `bad_degree`, `bad_labels`, `bad_no_loop`, `bad_far`, `bad_shape`, `bad_range`, `bad_inner_c1` | | | malformed tables, each failing one check of the renumbering |
+| `bad_inner_ff`, `bad_inner_nonlinear`, `bad_inner_same` | inner | 2 | rate-1 tables of the invalid class: feedforward (1 + D^2), not linear, and two edges of state 2 with the same output |
 
-An inner code with a numerator other than 1 (`rec_8_n`, `rec_16_n`) cannot tell its state from the channel alone. A
-window with an unknown start then cannot decide its input bits, and the decode on the segment schedule fails even
-without noise. Such codes are meant for engine tests only.
+The inner codes with a numerator other than 1 (`rec_4_n`, `rec_4_n_t`, `rec_8_n`, `rec_16_n`) are general codes in
+the sense of the Decoding algorithm document, section Inner table classes, and the decoder runs their first inner half
+from state 0 with the boundary chain and the correction pass. The others are feedback codes.
 
 Rows of a generated table are ordered by start state and then input bit. The rate patterns are those of the table of
 legal block sizes in the Interface specification (masks 0x03, 0x07, 0x17 and 0x57). Use `rsc_1_5_7` as the outer code
@@ -110,6 +118,11 @@ compare it. The profiles are `random` (uniform in -31 to 31), `maxmag` (plus or 
 | `dec_<it>.txt` | the `K` information decisions of iteration `it` |
 | `out_words.txt` | the data bits of the final decisions as the DMA writes them, 16 hex digits a word |
 | `result.txt` | `iters_used`, `status` (code of `status_e`), `status_name`, `corrected_bits`, `bit_errors` |
+| `e_first.txt` | general inner code only: `E_o2i` after the windows of the first inner half, `N` values by position `tW + j` |
+| `boundary.txt` | general inner code only: `t e_t x_t`, one line per lane, the end state from state 0 and the chained start state |
+
+For a general inner code `cfg.txt` also holds `inner_class` (`general`) and `phi_w`, the `nu` values of `Phi_W` at the
+states `2^k`, `k = 0` first. `e_i2o_1.txt` is written after the correction pass.
 
 Iterations are numbered from 1 and files are written for iterations 1 to `iters_used`. An inner half that starts
 after the last outer half is discarded by the hardware and has no file. The channel is channel A alone with weight 8.
@@ -126,8 +139,8 @@ first. The QPP values are defined only when `s_divides_n` is 1. Without a CRC, `
 
 ### Trellis (`trellis`)
 
-`cfg.txt` holds `table`, `nu`, `edges`, `valid` and the packed `trellis`. Give a named code with `--code`, or rows
-with `--edges 0x..,0x..`, `--nu` and `--table`.
+`cfg.txt` holds `table`, `nu`, `edges`, `valid` and the packed `trellis`, and `class` (`general`) for a general inner
+code. Give a named code with `--code`, or rows with `--edges 0x..,0x..`, `--nu` and `--table`.
 
 ### Frames (`frame`)
 
