@@ -412,6 +412,45 @@ module rsc_dp_tb;
     end
   end
 
+  // Check the inner-order extrinsics and the boundary states of a general code before the pass
+  task automatic check_boundaries();
+    int expected[$];
+    int bad;
+    read_values("boundary.txt", expected);
+    if (expected.size() != 3 * S) begin
+      fail($sformatf("boundary.txt has %0d values, expected %0d", expected.size(), 3 * S));
+      return;
+    end
+    bad = 0;
+    for (int t = 0; t < S; t++) begin
+      if (int'(dut.u_correct.end_state[t]) != expected[3*t+1]) begin
+        bad++;
+        fail($sformatf(
+             "lane %0d ends in state %0d, model %0d", t, dut.u_correct.end_state[t], expected[3*t+1]
+             ));
+      end
+      if (int'(dut.u_correct.walk_state[t]) != expected[3*t+2]) begin
+        bad++;
+        fail($sformatf(
+             "lane %0d starts the pass in state %0d, model %0d",
+             t,
+             dut.u_correct.walk_state[t],
+             expected[3*t+2]
+             ));
+      end
+    end
+    $display("[%0t] boundary.txt: %0d lanes, %0d mismatches", $time, S, bad);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && dut.known_starts && dut.sched_done) begin
+      check_array("e_first.txt", sh_o2i, wr_o2i);
+    end
+    if (rst_n && dut.u_correct.pass_go) begin
+      check_boundaries();
+    end
+  end
+
   // Count the clocks of the boundary chain and the correction pass
   longint unsigned pass_start_cycle = 0;
 
