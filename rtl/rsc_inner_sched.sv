@@ -375,22 +375,19 @@ module rsc_inner_sched
 
   // Write owned extrinsics to the bank named in the tag, in inner order to E_o2i with known starts
   logic [S-1:0] bank_req;
-  logic [S-1:0][WORD_W-1:0] bank_addr;
-  logic [S-1:0][EXT_PAIR_W-1:0] bank_wdata;
-  logic [S-1:0][EXT_PAIR_W-1:0] bank_wmask;
 
   always_comb begin
     for (int b = 0; b < S; b++) begin
-      bank_req[b]   = 1'b0;
-      bank_addr[b]  = '0;
-      bank_wdata[b] = '0;
-      bank_wmask[b] = '0;
+      bank_req[b]  = 1'b0;
+      i2o_addr[b]  = '0;
+      i2o_wdata[b] = '0;
+      i2o_wmask[b] = '0;
       for (int t = 0; t < S; t++) begin
         if (out_valid[t] && out_tag[t].bank == BANK_W'(b)) begin
           bank_req[b] = 1'b1;
-          bank_addr[b] = WORD_W'(out_tag[t].offset >> 1);
-          bank_wdata[b] = {out_ext[t], out_ext[t]};
-          bank_wmask[b] = out_tag[t].offset[0] ? {{LLR_W{1'b1}}, {LLR_W{1'b0}}} :
+          i2o_addr[b] = WORD_W'(out_tag[t].offset >> 1);
+          i2o_wdata[b] = {out_ext[t], out_ext[t]};
+          i2o_wmask[b] = out_tag[t].offset[0] ? {{LLR_W{1'b1}}, {LLR_W{1'b0}}} :
               {{LLR_W{1'b0}}, {LLR_W{1'b1}}};
         end
       end
@@ -398,13 +395,10 @@ module rsc_inner_sched
   end
 
   assign i2o_req    = inner_order ? '0 : bank_req;
-  assign i2o_addr   = bank_addr;
-  assign i2o_wdata  = bank_wdata;
-  assign i2o_wmask  = bank_wmask;
   assign ord_req    = inner_order ? bank_req : '0;
-  assign ord_addr   = bank_addr;
-  assign ord_wdata  = bank_wdata;
-  assign ord_wmask  = bank_wmask;
+  assign ord_addr   = i2o_addr;
+  assign ord_wdata  = i2o_wdata;
+  assign ord_wmask  = i2o_wmask;
   assign own_valid  = out_valid;
   assign own_hard_m = out_hard_m;
 
