@@ -75,7 +75,7 @@ For an edge ``p -> q`` with input ``m`` and output ``c = lab_c[q][j][0]``, write
 into the register, and write ``par(x)`` for the exclusive or of the bits of ``x``. The classes are decided in this order:
 
 1. Not recursive. When ``s = m`` on every edge the table is invalid. This covers every feedforward rate-1 table.
-2. Feedback. When ``c = s`` on every edge the table is a feedback code. Nothing else is checked, as before.
+2. Feedback. When ``c = s`` on every edge the table is a feedback code. A feedback table is not checked for linearity.
 3. General. When there are ``nu``-bit masks ``a`` and ``b`` such that every edge satisfies ``s = par(a & p) ^ m`` and
    ``c = par(b & p) ^ m``, the table is a general code. The masks are those of the edges with input 0 leaving the
    states ``2^k``, and the commit checks all ``2M`` edges against them.
@@ -92,7 +92,7 @@ In a general code exactly one of the two edges leaving a state ``y`` has output 
 state ``x``, the zero-output walk takes the zero-output edge at every step. Its input sequence ``z_x(0), z_x(1), ..``
 drives the encoder with an all-zero output. Both maps are linear in ``y``. ``Phi_W(x)`` is the state that the walk
 reaches after ``W`` steps, and ``Phi_W(x ^ y) = Phi_W(x) ^ Phi_W(y)``, so ``Phi_W`` is fixed by its values at the
-``nu`` states ``2^k``. In a feedback code ``a = b``, and the walk reaches state 0 within ``nu`` steps.
+``nu`` states ``2^k``. A linear feedback code has ``a = b``, and its walk reaches state 0 within ``nu`` steps.
 
 Encoder
 -------
