@@ -927,6 +927,26 @@ module tb_regfile #(
     commit_table(1'b0, rows, 2, "same rows as outer table", result);
     check(result.valid, "outer table may use c[1]");
 
+    $display("trellis: inner table classes");
+    rows = recursive(2, 8'b11, 8'b101);
+    for (int e = 0; e < EDGES_MAX; e++) rows[e].c[1] = 1'b0;
+    commit_table(1'b1, rows, 2, "general (1+D^2)/(1+D+D^2)", result);
+    check(result.valid, "general inner code accepted");
+    rows = recursive(2, 8'b00, 8'b101);
+    for (int e = 0; e < EDGES_MAX; e++) rows[e].c[1] = 1'b0;
+    commit_table(1'b1, rows, 2, "feedforward 1+D^2 inner", result);
+    check(!result.valid, "feedforward inner table flagged");
+    rows = recursive(2, 8'b11, 8'b110);
+    for (int e = 0; e < EDGES_MAX; e++) rows[e].c[1] = 1'b0;
+    commit_table(1'b1, rows, 2, "inner outputs independent of the input", result);
+    check(!result.valid, "inner table with equal outputs leaving a state flagged");
+    rows = recursive(2, 8'b11, 8'b101);
+    for (int e = 0; e < EDGES_MAX; e++)
+      rows[e].c = (rows[e].q_start == 4'd3) ? ~rows[e].c : rows[e].c;
+    for (int e = 0; e < EDGES_MAX; e++) rows[e].c[1] = 1'b0;
+    commit_table(1'b1, rows, 2, "inner table that is not linear", result);
+    check(!result.valid, "nonlinear inner table flagged");
+
     $display("trellis: 8 and 16-state codes");
     commit_table(1'b0, feedforward(3, 8'b1111, 8'b1011, 1'b0), 3, "8-state feedforward", result);
     check(result.valid, "8-state feedforward accepted");
