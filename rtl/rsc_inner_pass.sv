@@ -133,7 +133,7 @@ module rsc_inner_pass
   assign chain_next = end_state[LANE_W'(chain_index-1'b1)] ^ phi_apply(chain_state);
   assign pass_go = chaining && phi_ready && chain_index == CHAIN_W'(S);
 
-  // Step the zero-output walk of each lane with the pass
+  // Run the chain, then step the zero-output walk of each lane with the pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chaining    <= 1'b0;
