@@ -201,6 +201,19 @@ def parity(value):
     return bin(value).count("1") & 1
 
 
+def impulse_recursive(trellis):
+    """Look for an output 1 in steps M to 2M - 1 of the response to a single 1 from state 0."""
+    next_state, out, _, _ = trellis.encoder_tables()
+    count = trellis.states
+    state = 0
+    for step in range(2 * count):
+        u = 1 if step == 0 else 0
+        if step >= count and out[state, u] & 1:
+            return True
+        state = int(next_state[state, u])
+    return False
+
+
 def classify(trellis):
     """Put a renumbered inner trellis in the feedback or general class, or mark it invalid."""
     nu = trellis.nu
@@ -221,6 +234,8 @@ def classify(trellis):
     linear = all(q & 1 == parity(mask_a & p) ^ m and c & 1 == parity(mask_b & p) ^ m for p, q, m, c in edges)
     if not linear:
         return Trellis(nu=nu, valid=False, reason="inner code not linear with distinct outputs")
+    if not impulse_recursive(trellis):
+        return Trellis(nu=nu, valid=False, reason="inner code not recursive by its impulse response")
     trellis.kind = GENERAL
     trellis.mask_a = mask_a
     trellis.mask_b = mask_b

@@ -53,6 +53,12 @@ def classification():
         failures += report(not trellis.valid, "feedforward rate-1 table with nu %d invalid" % nu)
     identity = [(q, ((q << 1) | u) & 3, u, u) for q in range(4) for u in (0, 1)]
     failures += report(not renumber(identity, 2, True).valid, "table with c = s = m invalid")
+    for name, feedback, forward, nu in (("(1 + D)/(1 + D)", [1, 1], [1, 1], 1),
+                                        ("(1 + D^2)/(1 + D)", [1, 1, 0], [1, 0, 1], 2)):
+        trellis = renumber(codes.recursive_rate1(feedback, forward, nu), nu, True)
+        failures += report(not trellis.valid and "impulse" in trellis.reason, "%s invalid (feedforward)" % name)
+    trellis = renumber(codes.recursive_rate1([1, 0, 1], [1, 1, 0], 2), 2, True)
+    failures += report(trellis.valid and trellis.kind == GENERAL, "(1 + D)/(1 + D^2) is a general code")
 
     # leave outer tables alone
     for name in codes.OUTER:
