@@ -30,6 +30,7 @@ module rsc_trellis_commit
     ST_LABEL_CHECK,
     ST_FILL,
     ST_CLASS,
+    ST_IMPULSE,
     ST_WAIT
   } state_e;
 
@@ -76,6 +77,26 @@ module rsc_trellis_commit
   logic linear;
   logic recursive;
   logic outputs_differ;
+
+  // Response to a single 1 from state 0
+  logic [EDGE_INDEX_W-1:0] impulse_step;
+  logic [STATE_W-1:0] impulse_state;
+  logic impulse_seen;
+  logic impulse_msb;
+  logic impulse_input;
+  logic impulse_late;
+  logic impulse_out;
+  logic [STATE_W-1:0] impulse_low;
+  logic [STATE_W-1:0] impulse_next;
+
+  always_comb begin
+    impulse_msb   = impulse_state[nu_latched-1];
+    impulse_input = (impulse_step == '0);
+    impulse_low   = (impulse_state << 1) & state_mask;
+    impulse_next  = impulse_low | STATE_W'(work_m[impulse_low|1'b1][impulse_msb] == impulse_input);
+    impulse_out   = work_c[impulse_next][impulse_msb][0];
+    impulse_late  = (impulse_step >> nu_latched) != '0;
+  end
 
   always_comb begin
     current = edges[edge_index];
@@ -145,6 +166,9 @@ module rsc_trellis_commit
       edge_index <= '0;
       round <= '0;
       nu_latched <= '0;
+      impulse_step <= '0;
+      impulse_state <= '0;
+      impulse_seen <= 1'b0;
     end else begin
       load <= 1'b0;
 
@@ -272,8 +296,28 @@ module rsc_trellis_commit
 
         // Refuse a feedforward inner code, then accept a feedback code or a general linear one
         ST_CLASS: begin
-          if (!recursive || !(feedback_only || (linear && outputs_differ))) bad <= 1'b1;
-          state <= ST_WAIT;
+          impulse_step  <= '0;
+          impulse_state <= '0;
+          impulse_seen  <= 1'b0;
+          if (!recursive || !(feedback_only || (linear && outputs_differ))) begin
+            bad   <= 1'b1;
+            state <= ST_WAIT;
+          end else begin
+            state <= feedback_only ? ST_WAIT : ST_IMPULSE;
+          end
+        end
+
+        // Refuse a general code whose response to a single 1 has no 1 in steps M to 2M - 1.
+        // The walk is on its cycle by step M and the cycle is at most M long, so a response
+        // that is 0 there stays 0.
+        ST_IMPULSE: begin
+          impulse_state <= impulse_next;
+          impulse_step  <= impulse_step + 1'b1;
+          if (impulse_late && impulse_out) impulse_seen <= 1'b1;
+          if (impulse_step == last_edge) begin
+            if (!impulse_seen && !(impulse_late && impulse_out)) bad <= 1'b1;
+            state <= ST_WAIT;
+          end
         end
 
         // Hold the result until no job is in flight
