@@ -271,6 +271,19 @@ package rsc_regfile_ref_pkg;
             general = 1'b0;
         end
       end
+
+      // A general table must answer a single 1 with a response that never ends
+      if (recursive && general && !feedback) begin
+        int walk;
+        bit late_one;
+        walk = 1;
+        late_one = 1'b0;
+        for (int step = 1; step < 2 * states; step++) begin
+          if (step >= states && ^(mask_b & NU_MAX'(walk))) late_one = 1'b1;
+          walk = ((walk << 1) | int'(^(mask_a & NU_MAX'(walk)))) & (states - 1);
+        end
+        general = late_one;
+      end
       if (!recursive || !(feedback || general)) begin
         result = '0;
         result.nu = NU_W'(nu);

@@ -10,6 +10,7 @@ module tb_regfile #(
   localparam longint unsigned DEFAULT_MAX_CYCLES = 4_000_000;
   localparam int unsigned COMMIT_LIMIT = 1500;
   localparam int unsigned TABLE_LIMIT = 1000;
+  localparam int unsigned CONVERSION_LIMIT = 400;
   localparam int unsigned NUM_COUNTERS = NUM_STATUS + 8;
   localparam int unsigned MAX_REPORTS = 40;
 
@@ -104,6 +105,23 @@ module tb_regfile #(
       abort_index_seen <= job_if.abort_index;
     end
     if (rst_n && job_if.halt_clear) halt_clear_pulses <= halt_clear_pulses + 1;
+  end
+
+  // Count the clocks of each inner table conversion, while no job is in flight
+  int unsigned inner_busy_cycles;
+  int unsigned inner_busy_count;
+  int unsigned inner_conversions;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inner_busy_count <= 0;
+    end else if (u_dut.inner_pending) begin
+      inner_busy_count <= inner_busy_count + 1;
+    end else if (inner_busy_count != 0) begin
+      inner_busy_cycles <= inner_busy_count;
+      inner_busy_count  <= 0;
+      inner_conversions <= inner_conversions + 1;
+    end
   end
 
   // Checks and reports
@@ -821,6 +839,59 @@ module tb_regfile #(
     return rows;
   endfunction
 
+  // Rate-1 code in controller form, feedback taps over the state, forward taps over {state, w}
+  function automatic table_t rate1(int nu, logic [7:0] feedback, logic [7:0] forward, bit msb);
+    table_t rows;
+    int e;
+    int states;
+    states = 1 << nu;
+    e = 0;
+    for (int e0 = 0; e0 < EDGES_MAX; e0++) rows[e0] = '0;
+    for (int q = 0; q < states; q++) begin
+      for (int u = 0; u < 2; u++) begin
+        logic w;
+        logic [7:0] register;
+        logic [3:0] next;
+        w = 1'(u) ^ parity(8'(q) & feedback);
+        register = 8'((q << 1) | w);
+        next = 4'(register & 8'(states - 1));
+        rows[e].m = 1'(u);
+        rows[e].c = {1'b0, parity(register & forward)};
+        rows[e].q_start = msb ? reverse_bits(4'(q), nu) : 4'(q);
+        rows[e].q_end = msb ? reverse_bits(next, nu) : next;
+        e++;
+      end
+    end
+    return rows;
+  endfunction
+
+  // Rate-1 code B(D)/A(D) in transposed form, bit i of a mask is the coefficient of D^i
+  function automatic table_t rate1_transposed(int nu, logic [7:0] a, logic [7:0] b);
+    table_t rows;
+    int e;
+    e = 0;
+    for (int e0 = 0; e0 < EDGES_MAX; e0++) rows[e0] = '0;
+    for (int q = 0; q < (1 << nu); q++) begin
+      for (int u = 0; u < 2; u++) begin
+        logic [5:0] register;
+        logic [3:0] next;
+        logic y;
+        register = 6'(q << 1);
+        y = (b[0] & 1'(u)) ^ register[1];
+        next = '0;
+        for (int i = 1; i <= nu; i++) begin
+          next[i-1] = register[i+1] ^ (b[i] & 1'(u)) ^ (a[i] & y);
+        end
+        rows[e].m = 1'(u);
+        rows[e].c = {1'b0, y};
+        rows[e].q_start = 4'(q);
+        rows[e].q_end = next;
+        e++;
+      end
+    end
+    return rows;
+  endfunction
+
   // Rename states by a random permutation that keeps state 0, and shuffle the rows
   function automatic table_t scramble(table_t rows, int nu);
     table_t result;
@@ -1332,6 +1403,82 @@ module tb_regfile #(
                }, "commit after reset restarts the generation");
   endtask
 
+  // Inner table classes in every state convention the commit accepts
+  task automatic commit_class(table_t rows, int nu, string label, bit accept);
+    trellis_t result;
+    int unsigned busy_cycles;
+    int unsigned conversions;
+    conversions = inner_conversions;
+    commit_table(1'b1, rows, nu, label, result);
+    busy_cycles = inner_busy_cycles;
+    check(inner_conversions == conversions + 1, $sformatf(
+          "%s: %0d conversions seen", label, inner_conversions - conversions));
+    check(result.valid == accept, $sformatf(
+          "%s: INNER_VALID %0d, expected %0d", label, result.valid, accept));
+    check(busy_cycles > 0 && busy_cycles <= CONVERSION_LIMIT, $sformatf(
+          "%s: conversion took %0d cycles", label, busy_cycles));
+    $display("  %s: INNER_VALID %0d, %0d cycles", label, result.valid, busy_cycles);
+  endtask
+
+  task automatic commit_forms(table_t lsb, table_t msb, table_t transposed, int nu, string label,
+                              bit accept, bit transposed_accept);
+    commit_class(lsb, nu, {label, " LSB"}, accept);
+    commit_class(msb, nu, {label, " MSB"}, accept);
+    commit_class(scramble(lsb, nu), nu, {label, " renamed"}, accept);
+    commit_class(transposed, nu, {label, " transposed"}, transposed_accept);
+  endtask
+
+  task automatic test_trellis_classes();
+    table_t rows;
+    nu_shadow[0] = '0;
+    nu_shadow[1] = '0;
+
+    $display("trellis_classes: feedback codes");
+    commit_forms(rate1(2, 8'b11, 8'b001, 1'b0), rate1(2, 8'b11, 8'b001, 1'b1), rate1_transposed(
+                 2, 8'b111, 8'b001), 2, "1/(1+D+D^2)", 1'b1, 1'b1);
+    commit_forms(rate1(4, 8'b1100, 8'b00001, 1'b0), rate1(4, 8'b1100, 8'b00001, 1'b1),
+                 rate1_transposed(4, 8'b11001, 8'b00001), 4, "1/(1+D^3+D^4)", 1'b1, 1'b1);
+
+    $display("trellis_classes: general codes");
+    commit_forms(rate1(2, 8'b11, 8'b101, 1'b0), rate1(2, 8'b11, 8'b101, 1'b1), rate1_transposed(
+                 2, 8'b111, 8'b101), 2, "(1+D^2)/(1+D+D^2)", 1'b1, 1'b1);
+    commit_forms(rate1(4, 8'b1100, 8'b11011, 1'b0), rate1(4, 8'b1100, 8'b11011, 1'b1),
+                 rate1_transposed(4, 8'b11001, 8'b11011), 4, "(1+D+D^3+D^4)/(1+D^3+D^4)", 1'b1,
+                 1'b1);
+    commit_forms(rate1(4, 8'b1100, 8'b10111, 1'b0), rate1(4, 8'b1100, 8'b10111, 1'b1),
+                 rate1_transposed(4, 8'b11001, 8'b10111), 4, "(1+D+D^2+D^4)/(1+D^3+D^4)", 1'b1,
+                 1'b1);
+
+    // Transposed, this code has no shift-register graph
+    $display("trellis_classes: non-minimal feedback code");
+    commit_forms(rate1(2, 8'b10, 8'b011, 1'b0), rate1(2, 8'b10, 8'b011, 1'b1), rate1_transposed(
+                 2, 8'b101, 8'b011), 2, "(1+D)/(1+D^2)", 1'b1, 1'b0);
+
+    $display("trellis_classes: feedforward codes");
+    commit_forms(rate1(2, 8'b00, 8'b111, 1'b0), rate1(2, 8'b00, 8'b111, 1'b1), rate1_transposed(
+                 2, 8'b001, 8'b111), 2, "1+D+D^2", 1'b0, 1'b0);
+    commit_forms(rate1(1, 8'b1, 8'b11, 1'b0), rate1(1, 8'b1, 8'b11, 1'b1), rate1_transposed(
+                 1, 8'b11, 8'b11), 1, "(1+D)/(1+D)", 1'b0, 1'b0);
+    commit_forms(rate1(2, 8'b01, 8'b101, 1'b0), rate1(2, 8'b01, 8'b101, 1'b1), rate1_transposed(
+                 2, 8'b011, 8'b101), 2, "(1+D^2)/(1+D)", 1'b0, 1'b0);
+
+    $display("trellis_classes: non-linear tables");
+    rows = rate1(2, 8'b11, 8'b101, 1'b0);
+    for (int e = 0; e < 8; e++) if (rows[e].q_start == 4'd3) rows[e].c[0] = ~rows[e].c[0];
+    commit_class(rows, 2, "(1+D^2)/(1+D+D^2) with the outputs of state 3 inverted", 1'b0);
+    commit_class(scramble(rows, 2), 2, "the same renamed", 1'b0);
+
+    $display("trellis_classes: edge 0 -> 0 with input 1");
+    rows = rate1(2, 8'b11, 8'b101, 1'b0);
+    for (int e = 0; e < 8; e++) rows[e].m = ~rows[e].m;
+    commit_class(rows, 2, "(1+D^2)/(1+D+D^2) with inverted inputs", 1'b0);
+    commit_class(scramble(rows, 2), 2, "the same renamed", 1'b0);
+    rows = rate1(2, 8'b11, 8'b001, 1'b1);
+    for (int e = 0; e < 8; e++) rows[e].m = ~rows[e].m;
+    commit_class(rows, 2, "1/(1+D+D^2) MSB with inverted inputs", 1'b1);
+  endtask
+
+
   // Main
 
   initial begin
@@ -1378,6 +1525,10 @@ module tb_regfile #(
     if (test_name == "trellis" || test_name == "all") begin
       apply_reset();
       test_trellis();
+    end
+    if (test_name == "trellis_classes" || test_name == "all") begin
+      apply_reset();
+      test_trellis_classes();
     end
     if (test_name == "irq" || test_name == "all") begin
       apply_reset();
