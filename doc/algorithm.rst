@@ -74,14 +74,23 @@ table therefore puts the renumbered table in one of three classes.
 For an edge ``p -> q`` with input ``m`` and output ``c = lab_c[q][j][0]``, write ``s = q & 1`` for the bit it shifts
 into the register, and write ``par(x)`` for the exclusive or of the bits of ``x``. The classes are decided in this order:
 
-1. Not recursive. When ``s = m`` on every edge the table is invalid. This covers every feedforward rate-1 table.
+1. Not recursive. When ``s = m`` on every edge the table is invalid. This covers every feedforward rate-1 table in
+   minimal form.
 2. Feedback. When ``c = s`` on every edge the table is a feedback code. Nothing else is checked, as before.
 3. General. When there are ``nu``-bit masks ``a`` and ``b`` such that every edge satisfies ``s = par(a & p) ^ m`` and
-   ``c = par(b & p) ^ m``, the table is a general code. The masks are those of the edges with input 0 leaving the
-   states ``2^k``, and the commit checks all ``2M`` edges against them.
-4. Anything else is invalid. This covers a table that is not linear over GF(2) in the state bits and the input, one
-   whose edge ``0 -> 0`` carries ``m = 1`` or ``c = 1``, and one whose two edges leaving a state carry the same output
-   bit.
+   ``c = par(b & p) ^ m``, and the impulse response never ends, the table is a general code. The masks are those of
+   the edges with input 0 leaving the states ``2^k``, and the commit checks all ``2M`` edges against them.
+4. Anything else is invalid. This covers a feedforward code written with feedback, such as ``(1 + D)/(1 + D)`` with
+   ``nu = 1`` or ``(1 + D^2)/(1 + D)`` with ``nu = 2``, a table that is not linear over GF(2) in the state bits and the
+   input, one whose edge ``0 -> 0`` carries ``m = 1`` or ``c = 1``, and one whose two edges leaving a state carry the
+   same output bit.
+
+The impulse response is the sequence of outputs of the walk that leaves state 0 on the edge with input 1 (step 0) and
+then follows the edges with input 0 for steps 1 to ``2M - 1``. It never ends if and only if an output of steps ``M`` to
+``2M - 1`` is 1. By step ``M`` the walk has entered the cycle that it then repeats, and the cycle is at most ``M`` steps
+long, so these steps hold a whole period of the outputs that follow. A non-minimal form of a feedback code, such as
+``(1 + D)/(1 + D^2)``, which is ``1/(1 + D)`` written with ``nu = 2``, therefore passes rule 3 and is decoded as a
+general code.
 
 An invalid class clears ``valid`` like any other failed check, and a job that needs the table completes with
 DESC_ERR. The class is a function of ``lab_m`` and ``lab_c``, so the packed ``rsc_pkg::trellis_t`` has no field for
