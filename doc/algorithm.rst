@@ -330,7 +330,7 @@ before its flooring shift, which is not symmetric about zero, so at a scale othe
 differ by one from the value a decode from ``x_t`` would give. The defined result is the negation above in every case.
 
 An abort or a parity error during the pass stops the job as in any half. A parity error on an ``E_o2i`` read of the
-pass completes with PARITY, and the error log entry names ``E_o2i`` with the word and bank read. Every word that the
+pass completes with PARITY, and the error log entry names ``E_o2i`` with the word and bank read. Every value that the
 pass reads was written earlier in the same half, because every owned position writes its own entry. The CRC and
 stability stops are checked after the outer half, as in every iteration.
 

@@ -491,6 +491,10 @@ AXI error on a completion write  no completion is recorded. The job and its stat
                                  descriptor is fetched
 ===============================  ================================================================================
 
+A read of ``E_o2i`` or ``E_i2o`` checks only the parity bits of the values it uses. A word of these arrays holds the
+values of two offsets with one parity bit each, so at an odd ``W`` the second value of the last word of a bank, which
+no job writes, is never checked.
+
 The next descriptor is fetched only after the previous completion write has received its OKAY response. After an abort,
 an AXI error response or a parity error the completion is written, and the block is ready for the next descriptor,
 within 256 cycles, provided memory answers within 40 cycles and the modulator accepts.

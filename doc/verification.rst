@@ -55,5 +55,6 @@ decisions              ``u_decoder.u_dec_mem.g_buffer[x].g_bank[t].u_ram``      
 encoder interleaver    ``u_encoder.u_ilv_ram``                                               8 kept bits
 =====================  ===================================================================  ==========================
 
-A flipped bit in a word that the job later reads makes the job complete with PARITY. The error log names the memory
-and gives the buffer in address bit 20, the bank in bits 19 to 16 and the word in bits 15 to 0.
+A flipped bit in a word that the job later reads makes the job complete with PARITY, and in ``E_o2i`` and ``E_i2o`` the
+bit must lie in a value that the read uses. The error log names the memory and gives the buffer in address bit 20, the
+bank in bits 19 to 16 and the word in bits 15 to 0.
