@@ -334,10 +334,13 @@ pass completes with PARITY, and the error log entry names ``E_o2i`` with the wor
 pass reads was written earlier in the same half, because every owned position writes its own entry. The CRC and
 stability stops are checked after the outer half, as in every iteration.
 
-The pass reads and writes one value per lane per clock and adds ``W`` clocks plus its pipeline to the first iteration
-of a job with a general code. The chain adds at most ``S - 1`` clocks. At K = 8,192 and rate 1/2 that is about 2,049
-clocks on the large build and 8,196 on the small build, which the throughput targets of the Requirements must still
-absorb. Feedback codes have no pass and no chain.
+The pass reads and writes one value per lane per clock through an interleaver generator of its own. The generator is
+loaded with the slot's start values, for the positions ``tW - 32``, when the half starts. It steps once in each of the
+next 32 clocks and then holds ``pi(tW)`` and ``delta(tW)`` until the pass. Counting the clock after the last owned write
+of the window phase as clock 0, the chain runs in clocks 0 to ``S``, the pass reads ``E_o2i`` in clocks ``S + 1`` to
+``S + W`` and writes ``E_i2o`` three clocks after each read, and the half ends in clock ``S + W + 4``, which is clock
+2,061 on the large build and 8,202 on the small build at K = 8,192 and rate 1/2. The throughput targets of the
+Requirements must still absorb these clocks. Feedback codes have no pass and no chain.
 
 From iteration 2 on, the inner half of a general code is that of section Inner half: every window after the first
 starts 32 steps early from equal metrics, and the priors from the outer half break the tie between start states.
