@@ -86,6 +86,7 @@ module rsc_trellis_commit
   logic impulse_input;
   logic impulse_late;
   logic impulse_out;
+  logic impulse_odd_m;
   logic [STATE_W-1:0] impulse_low;
   logic [STATE_W-1:0] impulse_next;
 
@@ -93,7 +94,8 @@ module rsc_trellis_commit
     impulse_msb   = impulse_state[nu_latched-1];
     impulse_input = (impulse_step == '0);
     impulse_low   = (impulse_state << 1) & state_mask;
-    impulse_next  = impulse_low | STATE_W'(work_m[impulse_low|1'b1][impulse_msb] == impulse_input);
+    impulse_odd_m = work_m[impulse_low|STATE_W'(1)][impulse_msb];
+    impulse_next  = impulse_low | STATE_W'(impulse_odd_m == impulse_input);
     impulse_out   = work_c[impulse_next][impulse_msb][0];
     impulse_late  = (impulse_step >> nu_latched) != '0;
   end
