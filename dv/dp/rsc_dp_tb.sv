@@ -372,6 +372,44 @@ module rsc_dp_tb;
     $display("[%0t] %s: %0d decisions, %0d mismatches", $time, leaf, k, bad);
   endtask
 
+  // Flip E_o2i values of one bank around the first inner half of a general code
+  localparam int unsigned O2I_FLIP_BANK = (S > 3) ? 3 : S - 1;
+  int o2i_used = -1;
+  int o2i_unused = -1;
+  int o2i_early = -1;
+  int o2i_jobs = 0;
+  bit o2i_used_flipped = 1'b0;
+
+  task automatic flip_o2i(input int offset, input string what);
+    $display("[%0t] flipping E_o2i bank %0d offset %0d (word %0d, value %0d), %s", $time,
+             O2I_FLIP_BANK, offset, offset / 2, offset % 2, what);
+    dut.u_e_o2i.g_bank[O2I_FLIP_BANK].u_ram.flip_bit(offset / 2, (offset % 2) * LLR_W);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && job.start) begin
+      o2i_jobs++;
+      o2i_used_flipped = 1'b0;
+    end
+    if (rst_n && dut.known_starts && dut.inner_start && o2i_jobs == 2 && o2i_early >= 0) begin
+      flip_o2i(o2i_early, "before the window phase writes it");
+      o2i_early = -1;
+    end
+    if (rst_n && dut.known_starts && dut.sched_done) begin
+      if (o2i_jobs == 1 && o2i_used >= 0) begin
+        flip_o2i(o2i_used, "a value that the pass reads");
+        exp_err_mem = MEM_EXT_O2I;
+        exp_err_addr = (AXI_ADDR_W'(O2I_FLIP_BANK) << ERR_BANK_LSB) | AXI_ADDR_W'(o2i_used / 2);
+        o2i_used = -1;
+        o2i_used_flipped = 1'b1;
+      end
+      if (o2i_jobs == 2 && o2i_unused >= 0) begin
+        flip_o2i(o2i_unused, "a value that no job writes");
+        o2i_unused = -1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.inner_start) begin
@@ -385,7 +423,7 @@ module rsc_dp_tb;
       if (dut.inner_done) begin
         int iteration;
         iteration = int'(dut.u_iter_ctrl.iteration);
-        if (iteration <= exp_iters) begin
+        if (iteration <= exp_iters && !o2i_used_flipped) begin
           check_array($sformatf("e_i2o_%0d.txt", iteration), sh_i2o, wr_i2o);
         end
       end
@@ -434,6 +472,62 @@ module rsc_dp_tb;
       exp_err_mem = MEM_EXT_O2I;
       exp_err_addr = (AXI_ADDR_W'(S - 1) << ERR_BANK_LSB) | AXI_ADDR_W'(PASS_FLIP_WORD);
       pass_flip = 1'b0;
+    end
+  end
+
+  // Time the boundary chain and the correction pass
+  bit pass_clocks = 1'b0;
+  int pass_halves_timed = 0;
+  int pass_write_clocks = 0;
+  longint unsigned pass_origin = 0;
+  longint unsigned pass_first_write = 0;
+  longint unsigned pass_last_write = 0;
+  longint unsigned window_last_write = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && pass_clocks && dut.known_starts) begin
+      if (dut.ord_req != '0) window_last_write = cycle;
+      if (dut.sched_done) begin
+        pass_origin = cycle;
+        pass_write_clocks = 0;
+        if (window_last_write + 1 != cycle) begin
+          fail($sformatf(
+               "window phase ends %0d clocks before the chain starts", cycle - window_last_write));
+        end
+      end
+      if (dut.pass_i2o_req != '0) begin
+        if (dut.pass_i2o_req != '1)
+          fail($sformatf("pass writes banks %b in one clock", dut.pass_i2o_req));
+        if (pass_write_clocks == 0) pass_first_write = cycle;
+        pass_last_write = cycle;
+        pass_write_clocks++;
+      end
+      if (dut.inner_done) begin
+        $display("[%0t] pass writes in clocks %0d to %0d (%0d clocks), half ends in clock %0d",
+                 $time, pass_first_write - pass_origin, pass_last_write - pass_origin,
+                 pass_write_clocks, cycle - pass_origin);
+        if (pass_write_clocks != w)
+          fail($sformatf("pass wrote in %0d clocks, W is %0d", pass_write_clocks, w));
+        if (pass_first_write - pass_origin != longint'(S + 4))
+          fail($sformatf(
+               "first pass write %0d clocks after the window phase, expected %0d",
+               pass_first_write - pass_origin,
+               S + 4
+               ));
+        if (pass_last_write - pass_origin != longint'(S + w + 3))
+          fail($sformatf(
+               "last pass write %0d clocks after the window phase, expected %0d",
+               pass_last_write - pass_origin,
+               S + w + 3
+               ));
+        if (cycle - pass_origin != longint'(S + w + 4))
+          fail($sformatf(
+               "half ends %0d clocks after the window phase, expected %0d",
+               cycle - pass_origin,
+               S + w + 4
+               ));
+        pass_halves_timed++;
+      end
     end
   end
 
@@ -492,6 +586,10 @@ module rsc_dp_tb;
     kill_parity = $test$plusargs("kill_parity");
     void'($value$plusargs("pass_abort=%d", pass_abort_delay));
     pass_flip = $test$plusargs("pass_flip");
+    if ($test$plusargs("pass_clocks")) pass_clocks = 1'b1;
+    void'($value$plusargs("o2i_used=%d", o2i_used));
+    void'($value$plusargs("o2i_unused=%d", o2i_unused));
+    void'($value$plusargs("o2i_early=%d", o2i_early));
     void'($value$plusargs("jobs=%d", jobs));
     void'($urandom(seed));
 
@@ -648,6 +746,9 @@ module rsc_dp_tb;
     end
     if (dec_flip_iteration > 0) fail("the decision bit was never flipped");
     if (pass_flip) fail("the E_o2i bit was never flipped before a correction pass");
+    if (pass_clocks && pass_halves_timed == 0) fail("no correction pass was timed");
+    if (o2i_used >= 0 || o2i_unused >= 0 || o2i_early >= 0)
+      fail("an E_o2i value was never flipped");
 
     if (errors == 0) begin
       $display("PASS: %0d halves checked", halves_checked);
