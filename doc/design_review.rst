@@ -3,8 +3,13 @@ Design review
 
 The microarchitecture was reviewed before any RTL was written, by reviewers who had no part in it and worked concrete
 cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the cycle
-and timing budgets. A second review of the plan added cases 11 to 15. Every case below was shown to fail on the plan as
-it stood, and the fix is now part of the design. The last column names the test or run that covers the case.
+and timing budgets. A second review of the plan added cases 11 to 15. The schedule for general inner codes was reviewed
+the same way by a reviewer who had no part in it, who added cases 16 to 18 and found sound the class and renumbering
+rules, the linearity argument and boundary chain of the first inner half with its ties, rounding and distance from a
+whole-frame decode, the last segment at the frame end, bank use at an odd W, an abort or a parity error in the
+correction pass within the recovery bound, table commits between jobs, the stopping rules, the warm-up of later
+iterations and the cycle budgets. Every case below was shown to fail on the plan as it stood, and the fix is now part of
+the design. The last column names the test or run that covers the case.
 
 The reviewers also checked these points and found them sound: the metric bound (stored metrics at most 248, candidates
 at most 310 in a 9-bit add), the common interleaver offset of the S lanes, including offsets outside the segment and
@@ -120,3 +125,28 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
      - The table commit renumbers any de Bruijn state graph with state 0 on its self-loop into shift-register order,
        keeping the original edge indices for the tie rule.
      - ``regfile_trellis``, ``siso_codes`` (transposed inner code)
+   * - 16
+     - The ``nu`` = 1 inner table of (1 + D)/(1 + D), whose output is its input, and 1 + D written as
+       (1 + D^2)/(1 + D) with ``nu`` = 2 passed the linearity rule and were accepted as general codes, although the
+       rule for tables without feedback was said to refuse every feedforward code.
+     - low
+     - The commit refuses a general table unless its response to a single 1 from state 0 has an output 1 in steps M
+       to 2M - 1, which takes 2M clocks. A non-minimal form of a feedback code, such as (1 + D)/(1 + D^2), stays a
+       general code.
+     - ``regfile_trellis_classes``
+   * - 17
+     - The correction pass needs pi(tW) and delta(tW) for its first write, but the slot holds the interleaver
+       generator start at tW - 32 and the specification named no start, so the pass cost W or W + 32 clocks
+       depending on the reading.
+     - low
+     - The pass has its own generator, which steps through the 32 positions before tW when the half starts and holds
+       until the pass. The Decoding algorithm specification gives the clocks of the chain, of every pass read and
+       write, and of the end of the half.
+     - ``dp_general_first_iteration``
+   * - 18
+     - At W = 2,049 the pass reads word 1,024 of each ``E_o2i`` bank, whose second value (offset 2,049) no job
+       writes, while the specification said that every word the pass reads was written in the same half.
+     - low
+     - A read of ``E_o2i`` or ``E_i2o`` checks only the parity bits of the values it uses, and the sentence says
+       value.
+     - ``dp_parity_e_o2i_pass``
