@@ -74,14 +74,23 @@ table therefore puts the renumbered table in one of three classes.
 For an edge ``p -> q`` with input ``m`` and output ``c = lab_c[q][j][0]``, write ``s = q & 1`` for the bit it shifts
 into the register, and write ``par(x)`` for the exclusive or of the bits of ``x``. The classes are decided in this order:
 
-1. Not recursive. When ``s = m`` on every edge the table is invalid. This covers every feedforward rate-1 table.
+1. Not recursive. When ``s = m`` on every edge the table is invalid. This covers every feedforward rate-1 table in
+   minimal form.
 2. Feedback. When ``c = s`` on every edge the table is a feedback code. A feedback table is not checked for linearity.
 3. General. When there are ``nu``-bit masks ``a`` and ``b`` such that every edge satisfies ``s = par(a & p) ^ m`` and
-   ``c = par(b & p) ^ m``, the table is a general code. The masks are those of the edges with input 0 leaving the
-   states ``2^k``, and the commit checks all ``2M`` edges against them.
-4. Anything else is invalid. This covers a table that is not linear over GF(2) in the state bits and the input, one
-   whose edge ``0 -> 0`` carries ``m = 1`` or ``c = 1``, and one whose two edges leaving a state carry the same output
-   bit.
+   ``c = par(b & p) ^ m``, and the impulse response never ends, the table is a general code. The masks are those of
+   the edges with input 0 leaving the states ``2^k``, and the commit checks all ``2M`` edges against them.
+4. Anything else is invalid. This covers a feedforward code written with feedback, such as ``(1 + D)/(1 + D)`` with
+   ``nu = 1`` or ``(1 + D^2)/(1 + D)`` with ``nu = 2``, a table that is not linear over GF(2) in the state bits and the
+   input, one whose edge ``0 -> 0`` carries ``m = 1`` or ``c = 1``, and one whose two edges leaving a state carry the
+   same output bit.
+
+The impulse response is the sequence of outputs of the walk that leaves state 0 on the edge with input 1 (step 0) and
+then follows the edges with input 0 for steps 1 to ``2M - 1``. It never ends if and only if an output of steps ``M`` to
+``2M - 1`` is 1. By step ``M`` the walk has entered the cycle that it then repeats, and the cycle is at most ``M`` steps
+long, so these steps hold a whole period of the outputs that follow. A non-minimal form of a feedback code, such as
+``(1 + D)/(1 + D^2)``, which is ``1/(1 + D)`` written with ``nu = 2``, therefore passes rule 3 and is decoded as a
+general code.
 
 An invalid class clears ``valid`` like any other failed check, and a job that needs the table completes with
 DESC_ERR. The class is a function of ``lab_m`` and ``lab_c``, so the packed ``rsc_pkg::trellis_t`` has no field for
@@ -321,14 +330,17 @@ before its flooring shift, which is not symmetric about zero, so at a scale othe
 differ by one from the value a decode from ``x_t`` would give. The defined result is the negation above in every case.
 
 An abort or a parity error during the pass stops the job as in any half. A parity error on an ``E_o2i`` read of the
-pass completes with PARITY, and the error log entry names ``E_o2i`` with the word and bank read. Every word that the
+pass completes with PARITY, and the error log entry names ``E_o2i`` with the word and bank read. Every value that the
 pass reads was written earlier in the same half, because every owned position writes its own entry. The CRC and
 stability stops are checked after the outer half, as in every iteration.
 
-The pass reads and writes one value per lane per clock and adds ``W`` clocks plus its pipeline to the first iteration
-of a job with a general code. The chain adds at most ``S - 1`` clocks. At K = 8,192 and rate 1/2 that is about 2,049
-clocks on the large build and 8,196 on the small build, which the throughput targets of the Requirements must still
-absorb. Feedback codes have no pass and no chain.
+The pass reads and writes one value per lane per clock through an interleaver generator of its own. The generator is
+loaded with the slot's start values, for the positions ``tW - 32``, when the half starts. It steps once in each of the
+next 32 clocks and then holds ``pi(tW)`` and ``delta(tW)`` until the pass. Counting the clock after the last owned write
+of the window phase as clock 0, the chain runs in clocks 0 to ``S``, the pass reads ``E_o2i`` in clocks ``S + 1`` to
+``S + W`` and writes ``E_i2o`` three clocks after each read, and the half ends in clock ``S + W + 4``, which is clock
+2,061 on the large build and 8,202 on the small build at K = 8,192 and rate 1/2. The throughput targets of the
+Requirements must still absorb these clocks. Feedback codes have no pass and no chain.
 
 From iteration 2 on, the inner half of a general code is that of section Inner half: every window after the first
 starts 32 steps early from equal metrics, and the priors from the outer half break the tie between start states.
