@@ -332,8 +332,30 @@ absorb. Feedback codes have no pass and no chain.
 
 From iteration 2 on, the inner half of a general code is that of section Inner half: every window after the first
 starts 32 steps early from equal metrics, and the priors from the outer half break the tie between start states.
-Starting each segment instead from the boundary state decided in the previous inner half, without warm-up, was the
-other candidate.
+The other candidate started every segment from the boundary state decided in the previous inner half, without
+warm-up. Both were run by ``make model`` (``--inner rec_4_n`` with and without ``--later boundary``) on the same 288
+frames and noise per point, at K = 2,048 and rate 1/2 with the (7,5) outer code and the inner code
+(1 + D^2)/(1 + D + D^2) on the large build's schedule. The table gives the bit errors in fixed and floating point.
+
+========  ======================  ======================
+Eb/N0     warm-up                 boundary state
+========  ======================  ======================
+12.5 dB   24,374 and 17,007       24,501 and 17,649
+13.0 dB   4,204 and 2,165         4,241 and 2,161
+13.25 dB  7,541 and 2,192         7,763 and 2,507
+13.5 dB   675 and 0               616 and 0
+========  ======================  ======================
+
+Neither is closer to the whole-frame decode, whose error counts on the same frames are several times lower. The
+warm-up needs no state from the previous half, so it is kept.
+
+A rate-1 code whose numerator is not 1 has an inverse of infinite length. With every prior 0, an input bit after the
+first channel error depends on an unbounded number of channel bits, so the first inner half carries little
+information even when one engine decodes the whole frame. With the (7,5) outer code the decode therefore has no
+waterfall and reaches BER 1e-4 only where a frame holds few channel errors (the README gives the figures). The segment
+schedule loses more than a feedback code does. A channel error before a segment boundary makes the chained boundary
+state wrong with high probability, and the corrected extrinsics of every later segment then carry the reliability of
+a decode from a known state with the wrong sign on about half of their bits.
 
 Outer half
 ~~~~~~~~~~

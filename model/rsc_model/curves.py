@@ -57,6 +57,27 @@ def crossing(points, column):
     return None
 
 
+def read_points(path, whole):
+    """Rows of an earlier curves.txt, keyed by Eb/N0."""
+    points = {}
+    for line in open(path):
+        if line.startswith("#") or line.split()[0] == "ebn0_db":
+            continue
+        fields = line.split()
+        if len(fields) != (12 if whole else 9):
+            raise SystemExit("curves: %s does not have the columns of this run" % path)
+        bits, frames = int(fields[1]), int(fields[6])
+        row = {"bits": bits, "frames": frames, "errors_fixed": int(fields[2]), "errors_float": int(fields[4]),
+               "frames_fixed": int(fields[7]), "frames_float": int(fields[8]), "errors_whole": 0, "frames_whole": 0}
+        if whole:
+            row["errors_whole"] = int(fields[9])
+            row["frames_whole"] = int(fields[11])
+        for column in ("fixed", "float", "whole"):
+            row[column] = row["errors_" + column] / bits
+        points[float(fields[0])] = row
+    return points
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m rsc_model.curves")
     parser.add_argument("--k", type=int, default=2048)
@@ -79,6 +100,8 @@ def main(argv=None):
                         help="also decode on one engine and report the distance of the segment schedule")
     parser.add_argument("--later", choices=[decoder.WARMUP, decoder.BOUNDARY], default=decoder.WARMUP,
                         help="inner halves after the first of a general inner code")
+    parser.add_argument("--include", default=None,
+                        help="curves.txt of an earlier run with the same settings whose points join this one")
     parser.add_argument("--out", default="/work/build/model")
     args = parser.parse_args(argv)
 
@@ -96,6 +119,9 @@ def main(argv=None):
         print("curves: general inner code, later inner halves by %s" % args.later, flush=True)
 
     measured = {}
+    if args.include:
+        measured.update(read_points(args.include, args.whole_frame))
+        print("curves: %d points from %s" % (len(measured), args.include), flush=True)
     started = time.time()
     with multiprocessing.Pool(args.workers) as pool:
 

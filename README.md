@@ -67,6 +67,9 @@ Figures measured in this tree, with the command that measured each. A target is 
 | Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.97 Mbit/s (26,250 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
 | Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (99,994 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
 | Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | -0.006 dB (fixed point 2.023 dB, floating point 2.029 dB, about 0.02 dB statistical uncertainty) | `make model` |
+| BER 1e-4 reached, K = 2,048, rate 1/2, inner code (1 + D^2)/(1 + D + D^2), large build, fixed point | reaches 1e-4 | at 14.17 dB (points near 1e-4 hold 0 to 4 frame errors in 576 to 672 frames) | `make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5,14 --max-bits 1.2e6"`, then `--points 14.5 --max-bits 1.1e6 --include` with the first run's `curves.txt` |
+| Fixed-point loss at a BER of 1e-4, same code | 0.1 dB | 0.53 dB (fixed point 14.17 dB, floating point 13.63 dB), missed | same runs |
+| Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | reported | 0.57 dB (whole frame 13.60 dB) | same runs |
 | Relock at the next marker after a slip of 1 to 7 symbols, at Eb/N0 = 2.02 dB | 99 % of trials | 100.00 % of 1,000 trials | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 195 in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |

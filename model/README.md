@@ -44,7 +44,8 @@ on eight cores. `--points`, `--bits` and `--workers` shorten it.
 `--whole-frame` also decodes every batch in fixed point on one engine (`S = 1`) and reports the distance of the
 segment schedule from that whole-frame decode at BER 1e-4. For a general inner code, `--later boundary` replaces the
 specified inner halves after the first by halves that start every segment from the boundary state decided in the
-previous inner half. It exists only to compare the two schedules.
+previous inner half. It exists only to compare the two schedules. `--include FILE` adds the points of an earlier
+`curves.txt` of the same settings, so a run can extend an earlier one by a few points.
 
 ## Named codes
 
