@@ -96,9 +96,11 @@ def tail(path, lines=15):
 class CompileCache:
     """One Verilator build per testbench top and file list, shared by the tests that use it."""
 
-    def __init__(self, out_root, build, jobs, say):
-        self.root = os.path.abspath(os.path.join(out_root, build, "obj"))
+    def __init__(self, out_root, build, jobs, say, coverage=False):
+        self.root = os.path.abspath(os.path.join(out_root, build,
+                                                 "obj-cov" if coverage else "obj"))
         self.build = build
+        self.coverage = coverage
         self.jobs = jobs
         self.say = say
         self.lock = threading.Lock()
@@ -132,7 +134,11 @@ class CompileCache:
                    # Compile the generated C++ unoptimised and split: the large build's
                    # exchange logic takes minutes per file at -Os and seconds at -O0
                    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-                   "--output-split", "5000", "--output-split-cfuncs", "500"]
+                   "--output-split", "5000", "--output-split-cfuncs", "500",
+                   # Start every register and memory from random values, drawn at run time
+                   "--x-assign", "unique", "--x-initial", "unique"]
+        if self.coverage:
+            command += ["--coverage-line", "--coverage-user"]
         for path in sources:
             command += ["-f", path]
         code, seconds = run_logged(command, log, COMPILE_SECONDS)
@@ -144,10 +150,10 @@ class CompileCache:
         return "pass", "", os.path.join(folder, f"V{test.top}"), log
 
 
-def run_test(test, build, seed, out_root, compiler, say):
+def run_test(test, build, seed, out_root, compiler, say, coverage=False):
     out = os.path.abspath(os.path.join(out_root, build, test.name))
     os.makedirs(out, exist_ok=True)
-    for log in ("gen.log", "run.log"):
+    for log in ("gen.log", "run.log", "coverage.dat"):
         if os.path.exists(os.path.join(out, log)):
             os.remove(os.path.join(out, log))
     start = time.monotonic()
@@ -183,7 +189,10 @@ def run_test(test, build, seed, out_root, compiler, say):
     # Run and judge the log
     say(f"{test.name}: running seed {seed}")
     log = os.path.join(out, "run.log")
-    command = [binary, f"+seed={seed}", f"+out={out}"] + test.plusargs
+    command = [binary, f"+seed={seed}", f"+out={out}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{seed}"] + test.plusargs
+    if coverage:
+        command.append(f"+verilator+coverage+file+{os.path.join(out, 'coverage.dat')}")
     code, _ = run_logged(command, log, test.max_seconds)
     with open(log, errors="replace") as handle:
         lines = handle.read().splitlines()
@@ -211,6 +220,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=0,
                         help="jobs of one compile, default the cores shared out")
     parser.add_argument("--json", help="write the results to this file")
+    parser.add_argument("--coverage", action="store_true",
+                        help="compile with line and cover-point coverage, each test writes "
+                             "coverage.dat")
     args = parser.parse_args()
 
     cores = os.cpu_count() or 1
@@ -241,7 +253,7 @@ def main():
         return 1
 
     print(f"running {len(chosen)} tests, build {args.build}, seed {args.seed}, "
-          f"{parallel} at a time")
+          f"{parallel} at a time{', with coverage' if args.coverage else ''}")
 
     say_lock = threading.Lock()
 
@@ -252,11 +264,11 @@ def main():
     results = {name: ("FAIL", "test not registered", 0.0, None, "missing") for name in missing}
     groups = len({(test.top, test.filelist) for test in chosen}) or 1
     compile_jobs = args.jobs or max(1, cores // min(parallel, groups))
-    compiler = CompileCache(args.out, args.build, compile_jobs, say)
+    compiler = CompileCache(args.out, args.build, compile_jobs, say, args.coverage)
     shown = set()
     with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
         futures = {pool.submit(run_test, test, args.build, args.seed, args.out, compiler,
-                               say): test for test in chosen}
+                               say, args.coverage): test for test in chosen}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
             verdict, reason, seconds, log, kind = future.result()
