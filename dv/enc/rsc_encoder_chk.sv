@@ -136,9 +136,14 @@ module rsc_encoder_chk
   a_user_only_last :
   assert property (@(posedge clk) disable iff (!rst_n) m_mod_tvalid && m_mod_tuser |-> m_mod_tlast);
 
-  // Idle in reset and in the first cycle after it
+  // Idle in reset and in the first cycle after it. The first edge is skipped because the outputs
+  // hold their random initial values until that edge resets them.
+  bit clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
   always @(posedge clk) begin
-    if (!rst_q) begin
+    if (clocked && !rst_q) begin
       a_idle_after_reset : assert (!m_mod_tvalid && !req_valid && !job_done);
     end
   end

@@ -779,7 +779,7 @@ always @(posedge clk) begin
 end
 
 // Ports stay idle from the second cycle of reset on
-logic reset_held;
+logic reset_held = 1'b0;
 
 always @(posedge clk) begin
   reset_held <= !rst_n;
