@@ -14,3 +14,13 @@ dv/enc/rsc_encoder_chk.sv
 dv/formal/rsc_qpp_gen_fchk.sv
 dv/formal/rsc_metric_manager_fchk.sv
 dv/formal/rsc_job_engine_fchk.sv
+dv/cover/rsc_axi_mgr_cov.sv
+dv/cover/rsc_decoder_cov.sv
+dv/cover/rsc_encoder_cov.sv
+dv/cover/rsc_inner_sched_cov.sv
+dv/cover/rsc_iter_ctrl_cov.sv
+dv/cover/rsc_job_engine_cov.sv
+dv/cover/rsc_llr_store_cov.sv
+dv/cover/rsc_metric_manager_cov.sv
+dv/cover/rsc_siso_engine_cov.sv
+dv/cover/rsc_sync_fsm_cov.sv
