@@ -150,8 +150,13 @@ module rsc_axi_mgr_chk
   ))
   else $error("%m: W changed before wready");
 
-  // Nothing offered in reset or in the cycle after it
-  assert property (@(posedge clk) $past(
+  // Nothing offered in reset or in the cycle after it. The first edge is skipped because the outputs hold their
+  // random initial values until that edge resets them.
+  bit clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
+  assert property (@(posedge clk) clocked && $past(
       !rst_n
   ) |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !m_axi_rready)
   else $error("%m: valid or ready high after a reset cycle");
