@@ -9,6 +9,7 @@ SEED ?= 1
 TOP ?= rsc_top
 OUT ?= build
 PARALLEL ?= 0
+COVERAGE ?= 0
 
 S_large := 8
 S_small := 2
@@ -23,19 +24,20 @@ export TMPDIR := /tmp
 
 MODEL_LISTS := -f dv/models/models.f
 
-.PHONY: help lint filelists test elab model synth pnr mutants mutants-ci ci clean \
+.PHONY: help lint filelists test coverage elab model synth pnr mutants mutants-ci ci clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint                  Verilator -Wall and slang on both builds"
-	@echo "make test BUILD=large|small [TEST=name] [SEED=n]"
+	@echo "make test BUILD=large|small [TEST=name] [SEED=n] [COVERAGE=1]"
+	@echo "make coverage              line, branch and cover-point figures from make test COVERAGE=1"
 	@echo "make elab                  Yosys latch, loop and driver checks on both builds"
 	@echo "make model                 reference model curves"
 	@echo "make synth [BUILD=...]     synthesis to IHP SG13G2 cells and timing at the slow corner"
 	@echo "make pnr [DESIGN=...]      OpenROAD flow from syn/config.mk"
 	@echo "make formal                SymbiYosys proofs"
 	@echo "make mutants               run every enabled mutant"
-	@echo "make ci                    lint, test on both builds, elab, mutants"
+	@echo "make ci                    lint, test on both builds with coverage, coverage, elab, formal, mutants"
 
 # Lint
 filelists:
@@ -56,7 +58,14 @@ $(addprefix lint-,$(BUILDS)): lint-%: filelists
 test:
 	@which verilator > /dev/null || { echo "FAIL: verilator not found"; exit 1; }
 	python3 scripts/run_tests.py --build $(BUILD) --test $(TEST) --seed $(SEED) --out $(OUT) \
-		--parallel $(PARALLEL)
+		--parallel $(PARALLEL) $(if $(filter 1,$(COVERAGE)),--coverage)
+
+# Coverage, from the data that make test COVERAGE=1 leaves in OUT
+COVERAGE_BUILDS ?= large,small
+
+coverage:
+	@which verilator_coverage > /dev/null || { echo "FAIL: verilator_coverage not found"; exit 1; }
+	python3 scripts/coverage.py --out $(OUT) --build $(COVERAGE_BUILDS)
 
 # Elaboration checks
 elab: $(addprefix elab-,$(BUILDS))
@@ -112,11 +121,13 @@ ci:
 	@failed=""; \
 	echo "=== make lint"; \
 	$(MAKE) --no-print-directory lint || failed="$$failed [lint]"; \
-	echo "=== make test BUILD=large and BUILD=small, side by side, logs in $(OUT)/ci-test-*.log"; \
+	echo "=== make test BUILD=large and BUILD=small with coverage, side by side, logs in $(OUT)/ci-test-*.log"; \
 	mkdir -p $(OUT); \
-	$(MAKE) --no-print-directory test BUILD=large PARALLEL=$(CI_PARALLEL) > $(OUT)/ci-test-large.log 2>&1 & \
+	$(MAKE) --no-print-directory test BUILD=large PARALLEL=$(CI_PARALLEL) COVERAGE=1 \
+		> $(OUT)/ci-test-large.log 2>&1 & \
 	large=$$!; \
-	$(MAKE) --no-print-directory test BUILD=small PARALLEL=$(CI_PARALLEL) > $(OUT)/ci-test-small.log 2>&1 & \
+	$(MAKE) --no-print-directory test BUILD=small PARALLEL=$(CI_PARALLEL) COVERAGE=1 \
+		> $(OUT)/ci-test-small.log 2>&1 & \
 	small=$$!; \
 	wait $$large || failed="$$failed [test BUILD=large]"; \
 	wait $$small || failed="$$failed [test BUILD=small]"; \
@@ -124,7 +135,7 @@ ci:
 		echo "--- test BUILD=$$build"; \
 		sed -n '/^test  *result/,$$p' $(OUT)/ci-test-$$build.log; \
 	done; \
-	for step in elab formal mutants-ci; do \
+	for step in coverage elab formal mutants-ci; do \
 		echo "=== make $$step"; \
 		$(MAKE) --no-print-directory $$step || failed="$$failed [$$step]"; \
 	done; \

@@ -1,0 +1,238 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point figures from the coverage data of make test."""
+
+import argparse
+import collections
+import csv
+import os
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_tests import BUILD_SIZES, read_registry  # noqa: E402
+
+EXCLUSIONS = "dv/coverage/exclusions.tsv"
+COVER_POINTS = "dv/coverage/cover_points.tsv"
+COVER_DIR = "dv/cover/"
+
+
+def read_tsv(path, columns):
+    """Rows of a tab-separated file without its comment lines, as (line number, fields)."""
+    rows = []
+    errors = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != columns:
+                errors.append(f"{path}:{number}: expected {columns} tab-separated fields, got {len(fields)}")
+                continue
+            rows.append((number, [field.strip() for field in fields]))
+    return rows, errors
+
+
+def read_exclusions():
+    """Return ({file: [(first, last, row)]}, errors) after checking every row against its source."""
+    rows, errors = read_tsv(EXCLUSIONS, 5)
+    ranges = collections.defaultdict(list)
+    for number, (path, first, last, text, reason) in rows:
+        where = f"{EXCLUSIONS}:{number}"
+        if not reason:
+            errors.append(f"{where}: no reason given")
+            continue
+        try:
+            first, last = int(first), int(last)
+        except ValueError:
+            errors.append(f"{where}: line range '{first}-{last}' is not a number")
+            continue
+        if not os.path.exists(path):
+            errors.append(f"{where}: {path} does not exist")
+            continue
+        with open(path) as handle:
+            lines = handle.read().splitlines()
+        if not 1 <= first <= last <= len(lines):
+            errors.append(f"{where}: lines {first}-{last} outside {path} ({len(lines)} lines)")
+            continue
+        if text not in lines[first - 1]:
+            errors.append(f"{where}: line {first} of {path} no longer contains '{text}'")
+            continue
+        ranges[path].append((first, last, number))
+    return ranges, errors
+
+
+def read_info(path):
+    """Return {file: ({line: hits}, [(line, hits)])} from an lcov file."""
+    files = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("SF:"):
+                name = os.path.relpath(os.path.abspath(line[3:]))
+                current = files.setdefault(name, ({}, []))
+            elif line.startswith("DA:") and current is not None:
+                number, hits = line[3:].split(",")[:2]
+                current[0][int(number)] = max(current[0].get(int(number), 0), int(hits))
+            elif line.startswith("BRDA:") and current is not None:
+                number, _, _, hits = line[5:].split(",")
+                current[1].append((int(number), 0 if hits == "-" else int(hits)))
+    return files
+
+
+def read_points(path):
+    """Return {point name: hits} of the cover points in a merged coverage file."""
+    points = collections.Counter()
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            key, count = line[3:].rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            if fields.get("t") != "user":
+                continue
+            source = os.path.relpath(os.path.abspath(fields.get("f", "")))
+            if not source.startswith(COVER_DIR):
+                continue
+            module = os.path.splitext(os.path.basename(source))[0]
+            tail = fields.get("h", "").split(f"u_{module}.", 1)[-1]
+            points[f"{module}.{tail}"] += int(count)
+    return points
+
+
+def run(command, log):
+    with open(log, "a") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
+
+
+def excluded(ranges, line):
+    return any(first <= line <= last for first, last, _ in ranges)
+
+
+def measure(build, out, tests, exclusions, planned, minimum, say):
+    """Return the list of failures of one build."""
+    failures = []
+    folder = os.path.join(out, "coverage", build)
+    os.makedirs(folder, exist_ok=True)
+    log = os.path.join(folder, "verilator_coverage.log")
+    if os.path.exists(log):
+        os.remove(log)
+
+    # Find one coverage file per registered test
+    chosen = sorted(name for name, test in tests.items() if build in test.builds)
+    files = []
+    for name in chosen:
+        path = os.path.join(out, build, name, "coverage.dat")
+        if os.path.exists(path):
+            files.append(path)
+        else:
+            failures.append(f"{build}: no coverage data from test {name} ({path})")
+    if not files:
+        failures.append(f"{build}: no coverage data at all")
+        return failures
+    say(f"{build}: merging {len(files)} coverage files into {folder}")
+
+    # Merge with verilator_coverage
+    merged = os.path.join(folder, "merged.dat")
+    info = os.path.join(folder, "coverage.info")
+    if (run(["verilator_coverage", "--write", merged] + files, log) != 0
+            or run(["verilator_coverage", "--write-info", info, merged], log) != 0):
+        failures.append(f"{build}: verilator_coverage failed, see {log}")
+        return failures
+    run(["verilator_coverage", "--annotate", os.path.join(folder, "annotated"),
+         "--annotate-min", "1", merged], log)
+
+    # Line and branch figures of the RTL
+    per_file = []
+    totals = collections.Counter()
+    for name, (lines, branches) in sorted(read_info(info).items()):
+        if not name.startswith("rtl/"):
+            continue
+        ranges = exclusions.get(name, [])
+        counts = collections.Counter()
+        for number, hits in lines.items():
+            if excluded(ranges, number):
+                counts["lines excluded"] += 1
+                continue
+            counts["lines"] += 1
+            counts["lines hit"] += hits > 0
+        for number, hits in branches:
+            if excluded(ranges, number):
+                counts["branches excluded"] += 1
+                continue
+            counts["branches"] += 1
+            counts["branches hit"] += hits > 0
+        totals.update(counts)
+        per_file.append((name, counts))
+    if not totals["lines"]:
+        failures.append(f"{build}: no RTL lines in {info}")
+        return failures
+
+    say(f"{build}: files with missed lines or branches")
+    say(f"  {'file':<32} {'lines':>13} {'branches':>13}")
+    for name, counts in sorted(per_file, key=lambda item: -(item[1]["lines"] - item[1]["lines hit"]
+                                                             + item[1]["branches"]
+                                                             - item[1]["branches hit"])):
+        missed = counts["lines"] - counts["lines hit"] + counts["branches"] - counts["branches hit"]
+        if missed:
+            say(f"  {name:<32} {counts['lines hit']:>6}/{counts['lines']:<6} "
+                f"{counts['branches hit']:>6}/{counts['branches']:<6}")
+    figures = {}
+    for kind in ("lines", "branches"):
+        figure = 100.0 * totals[f"{kind} hit"] / totals[kind] if totals[kind] else 0.0
+        figures[kind] = figure
+        verdict = "ok" if figure >= minimum else "FAIL"
+        say(f"{build}: {kind} {totals[kind + ' hit']} of {totals[kind]} hit, {figure:.1f} % "
+            f"({totals[kind + ' excluded']} excluded), target {minimum:.0f} % {verdict}")
+        if figure < minimum:
+            failures.append(f"{build}: {kind} {figure:.1f} % below {minimum:.0f} %")
+
+    # Cover points of the test plan
+    points = read_points(merged)
+    say(f"{build}: cover points")
+    for name, item in planned:
+        hits = points.pop(name, None)
+        shown = "absent" if hits is None else str(hits)
+        say(f"  {name:<52} {shown:>9}  {item}")
+        if not hits:
+            failures.append(f"{build}: cover point {name} ({item}) {'absent' if hits is None else 'unhit'}")
+    for name, hits in sorted(points.items()):
+        failures.append(f"{build}: cover point {name} is not listed in {COVER_POINTS}")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="build")
+    parser.add_argument("--build", default="large,small")
+    parser.add_argument("--min", type=float, default=90.0, help="line and branch target in percent")
+    args = parser.parse_args()
+
+    def say(text):
+        print(text, flush=True)
+
+    failures = []
+    tests, errors = read_registry()
+    failures += [f"registry: {error}" for error in errors]
+    exclusions, errors = read_exclusions()
+    failures += errors
+    rows, errors = read_tsv(COVER_POINTS, 2)
+    failures += errors
+    planned = [tuple(fields) for _, fields in rows]
+
+    for build in args.build.split(","):
+        if build not in BUILD_SIZES:
+            failures.append(f"unknown build {build}")
+            continue
+        failures += measure(build, args.out, tests, exclusions, planned, args.min, say)
+
+    for failure in failures:
+        print(f"FAIL {failure}")
+    print(f"{'FAIL' if failures else 'PASS'}: make coverage BUILD={args.build}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
