@@ -1237,6 +1237,7 @@ endtask
 
 // Model cases
 `include "rsc_tb_model_case.svh"
+`include "rsc_tb_cover_tests.svh"
 
 task automatic run_test(string name);
   apply_reset(10);
@@ -1257,6 +1258,7 @@ task automatic run_test(string name);
     "throughput": test_throughput();
     "parity": test_parity();
     "model_case": test_model_case();
+    "cover": test_cover();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,179 @@
+// Top-level tests for the cover points that the other tests leave unhit
+
+longint unsigned data_aw_cycles[$];
+event data_aw_seen;
+
+// Note every data write burst
+always @(posedge clk) begin
+  if (rst_n && m_axi_awvalid && m_axi_awready && !in_cq(m_axi_awaddr)) begin
+    data_aw_cycles.push_back(cycle);
+    ->data_aw_seen;
+  end
+end
+
+// Abort a decode while its descriptor is fetched, while it waits for a frame and while it writes its data
+task automatic cover_abort();
+  slot_t cfg = make_slot(1024, 1, 16'h3, 1);
+  job_t job;
+  int unsigned serial;
+  longint unsigned abort_cycle;
+
+  bring_up(cfg);
+
+  note("abort during the descriptor fetch");
+  mem.read_latency = 120;
+  serial = jobs.size();
+  job = decode_job(4);
+  expect_status(job, ST_ABORTED);
+  post(job);
+  wait_fetch(serial);
+  abort_job(jobs[serial].index);
+  abort_cycle = cycle;
+  wait_done(serial);
+  if (jobs[serial].done_cycle != 0 && jobs[serial].fetch_cycle + 120 < abort_cycle)
+    fail("abort arrived after the descriptor had returned");
+  reap(1);
+  mem.read_latency = 40;
+
+  note("abort while the job waits for a frame");
+  serial = jobs.size();
+  job = decode_job(4);
+  expect_status(job, ST_ABORTED);
+  post(job);
+  wait_fetch(serial);
+  wait_cycles(400);
+  abort_job(jobs[serial].index);
+  abort_cycle = cycle;
+  wait_done(serial);
+  check_recovery("abort while waiting for a frame", abort_cycle, serial, 1'b0);
+  reap(1);
+
+  note("abort while the packer writes the decoded data");
+  start_rx(4);
+  serial = jobs.size();
+  job = decode_job(2);
+  expect_status(job, ST_ABORTED);
+  post(job);
+  wait_fetch(serial);
+  @(data_aw_seen);
+  abort_job(jobs[serial].index);
+  abort_cycle = cycle;
+  wait_done(serial);
+  check_recovery("abort during the data write", abort_cycle, serial, 1'b0);
+  reap(1);
+
+  note("a decode after the aborts");
+  job = decode_job(2);
+  post(job);
+  reap(1);
+endtask
+
+// Wrap both rings of four entries twice
+task automatic cover_rings();
+  slot_t cfg = make_slot(128, 1, 16'h3, 1);
+
+  bring_up(cfg, 2, 2);
+  for (int round = 0; round < 3; round++) begin
+    for (int i = 0; i < 3; i++) begin
+      job_t job = bad_job(8'h00);
+      post(job);
+    end
+    reap(3);
+  end
+  reg_expect(REG_SQ_HEAD, 32'(9 % 4), '1, "SQ_HEAD after nine jobs");
+  reg_expect(REG_CQ_TAIL, 32'(9 % 4), '1, "CQ_TAIL after nine jobs");
+endtask
+
+// Decode a case whose permutation reads an outer tail bit in the last segment's warm-up
+task automatic cover_tail_warm_up();
+  string command = $sformatf("python3 dv/tb/rsc_tb_cover_vectors.py tail_warm_up %0d %0d %s", S, seed, out_dir);
+  note($sformatf("running %s", command));
+  if ($system(command) != 0) begin
+    fail("cover vector generation failed");
+    return;
+  end
+  test_model_case();
+endtask
+
+// Flip one bit in every E_i2o word in use, from one generate branch per bank
+event i2o_flip_now;
+int unsigned i2o_flip_words;
+
+for (genvar t = 0; t < S; t++) begin : g_i2o_flip
+  always @(i2o_flip_now) begin
+    for (int unsigned word = 0; word < i2o_flip_words; word++) begin
+      dut.u_decoder.u_e_i2o.g_bank[t].u_ram.flip_bit(word, 0);
+    end
+  end
+end
+
+// A parity error in E_i2o in the middle of a decode
+task automatic cover_i2o_parity();
+  slot_t cfg = make_slot(1024, 1, 16'h3, 1);
+  job_t job;
+  int unsigned serial;
+  longint unsigned flip_cycle;
+
+  bring_up(cfg);
+  fast_memory();
+  start_rx(4);
+  wait_frames(1, "first frame");
+
+  note("flip E_i2o during iteration 2");
+  serial = jobs.size();
+  job = decode_job(8);
+  expect_status(job, ST_PARITY);
+  post(job);
+  wait_fetch(serial);
+  wait_cycles(3 * slot_n(0) / S + 200);
+  i2o_flip_words = (slot_n(0) / S + 1) / 2;
+  ->i2o_flip_now;
+  flip_cycle = cycle;
+  note($sformatf("flipped bit 0 of E_i2o words 0 to %0d in every bank", i2o_flip_words - 1));
+  wait_done(serial);
+  check_recovery("E_i2o parity", flip_cycle, serial, 1'b0);
+  reap(1);
+  expect_error(ERR_SRC_PARITY, 8'(MEM_EXT_I2O), jobs[serial].index, 64'h0, 1'b0);
+
+  note("a decode after the E_i2o error");
+  job = decode_job(2);
+  post(job);
+  reap(1);
+endtask
+
+// A marker that is not followed by another one sends the synchronizer from verify back to search
+task automatic cover_verify_fail();
+  slot_t cfg = make_slot(256, 1, 16'h3, 1);
+  logic [31:0] value;
+
+  bring_up(cfg);
+  enable(1'b1, 1'b0);
+  setup_rx_generated(0);
+  push_random_frame(slot_n(0));
+  for (int unsigned i = 0; i < slot_n(0) + MARKER_LEN; i++) begin
+    logic signed [5:0] symbol = 6'($signed($urandom_range(14)) - 7);
+    src_a.push(symbol, 1'b0);
+    src_b.push(symbol, 1'b0);
+  end
+  for (int f = 0; f < 4; f++) push_random_frame(slot_n(0));
+  enable(1'b1, 1'b1);
+
+  note("wait for lock after the failed verify");
+  reg_poll(REG_STATUS, 32'(((1 << SYNC_STATE_W) - 1) << STATUS_SYNC_STATE), 32'(SYNC_LOCK) << STATUS_SYNC_STATE,
+           200_000, "synchronizer lock");
+  reg_read(REG_STAT_LOSSES, value);
+  if (value != 0) fail($sformatf("%0d losses reported, a failed verify is not a loss", value));
+endtask
+
+task automatic test_cover();
+  string name;
+  if (!$value$plusargs("cover=%s", name)) name = "missing";
+  case (name)
+    "abort": cover_abort();
+    "rings": cover_rings();
+    "tail_warm_up": cover_tail_warm_up();
+    "i2o_parity": cover_i2o_parity();
+    "verify_fail": cover_verify_fail();
+    default: fail($sformatf("unknown cover test %s", name));
+  endcase
+endtask
