@@ -61,42 +61,60 @@ def read_exclusions():
     return ranges, errors
 
 
-def read_info(path):
-    """Return {file: ({line: hits}, [(line, hits)])} from an lcov file."""
-    files = {}
-    current = None
-    with open(path) as handle:
+def read_keys(path):
+    """Yield (fields, count) for every point of a coverage file."""
+    with open(path, errors="replace") as handle:
         for line in handle:
-            line = line.strip()
-            if line.startswith("SF:"):
-                name = os.path.relpath(os.path.abspath(line[3:]))
-                current = files.setdefault(name, ({}, []))
-            elif line.startswith("DA:") and current is not None:
-                number, hits = line[3:].split(",")[:2]
-                current[0][int(number)] = max(current[0].get(int(number), 0), int(hits))
-            elif line.startswith("BRDA:") and current is not None:
-                number, _, _, hits = line[5:].split(",")
-                current[1].append((int(number), 0 if hits == "-" else int(hits)))
+            if not line.startswith("C '"):
+                continue
+            key, count = line[3:].rstrip("\n").rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            yield fields, int(count)
+
+
+def source_lines(text):
+    """Line numbers of a point's S field, a list of numbers and ranges."""
+    numbers = set()
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        numbers.update(range(int(first), int(last or first) + 1))
+    return numbers
+
+
+def read_code(path):
+    """Return {file: ({line: hits}, {point: hits})} for the line and branch points of the RTL.
+
+    A point is one block or arm that Verilator instruments. The same point in other testbenches or
+    parameter sets is merged, so it counts as hit when any of them hit it.
+    """
+    files = {}
+    for fields, count in read_keys(path):
+        if fields.get("t") not in ("line", "branch"):
+            continue
+        name = os.path.relpath(os.path.abspath(fields.get("f", "")))
+        if not name.startswith("rtl/"):
+            continue
+        lines, points = files.setdefault(name, ({}, {}))
+        number = int(fields.get("l", "0"))
+        point = (number, fields.get("n", ""), fields.get("t"), fields.get("o", ""))
+        points[point] = points.get(point, 0) + count
+        for covered in source_lines(fields.get("S", "")) or {number}:
+            lines[covered] = lines.get(covered, 0) + count
     return files
 
 
 def read_points(path):
     """Return {point name: hits} of the cover points in a merged coverage file."""
     points = collections.Counter()
-    with open(path, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
-                continue
-            key, count = line[3:].rsplit("' ", 1)
-            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
-            if fields.get("t") != "user":
-                continue
-            source = os.path.relpath(os.path.abspath(fields.get("f", "")))
-            if not source.startswith(COVER_DIR):
-                continue
-            module = os.path.splitext(os.path.basename(source))[0]
-            tail = fields.get("h", "").split(f"u_{module}.", 1)[-1]
-            points[f"{module}.{tail}"] += int(count)
+    for fields, count in read_keys(path):
+        if fields.get("t") != "user":
+            continue
+        source = os.path.relpath(os.path.abspath(fields.get("f", "")))
+        if not source.startswith(COVER_DIR):
+            continue
+        module = os.path.splitext(os.path.basename(source))[0]
+        tail = fields.get("h", "").split(f"u_{module}.", 1)[-1]
+        points[f"{module}.{tail}"] += count
     return points
 
 
@@ -147,9 +165,7 @@ def measure(build, out, tests, exclusions, planned, minimum, say):
     # Line and branch figures of the RTL
     per_file = []
     totals = collections.Counter()
-    for name, (lines, branches) in sorted(read_info(info).items()):
-        if not name.startswith("rtl/"):
-            continue
+    for name, (lines, branches) in sorted(read_code(merged).items()):
         ranges = exclusions.get(name, [])
         counts = collections.Counter()
         for number, hits in lines.items():
@@ -158,7 +174,7 @@ def measure(build, out, tests, exclusions, planned, minimum, say):
                 continue
             counts["lines"] += 1
             counts["lines hit"] += hits > 0
-        for number, hits in branches:
+        for (number, *_), hits in branches.items():
             if excluded(ranges, number):
                 counts["branches excluded"] += 1
                 continue
@@ -167,7 +183,7 @@ def measure(build, out, tests, exclusions, planned, minimum, say):
         totals.update(counts)
         per_file.append((name, counts))
     if not totals["lines"]:
-        failures.append(f"{build}: no RTL lines in {info}")
+        failures.append(f"{build}: no RTL lines in {merged}")
         return failures
 
     say(f"{build}: files with missed lines or branches")

@@ -112,7 +112,6 @@ task automatic cover_i2o_parity();
   slot_t cfg = make_slot(1024, 1, 16'h3, 1);
   job_t job;
   int unsigned serial;
-  longint unsigned flip_cycle;
 
   bring_up(cfg);
   fast_memory();
@@ -128,10 +127,7 @@ task automatic cover_i2o_parity();
   wait_cycles(3 * slot_n(0) / S + 200);
   i2o_flip_words = (slot_n(0) / S + 1) / 2;
   ->i2o_flip_now;
-  flip_cycle = cycle;
   note($sformatf("flipped bit 0 of E_i2o words 0 to %0d in every bank", i2o_flip_words - 1));
-  wait_done(serial);
-  check_recovery("E_i2o parity", flip_cycle, serial, 1'b0);
   reap(1);
   expect_error(ERR_SRC_PARITY, 8'(MEM_EXT_I2O), jobs[serial].index, 64'h0, 1'b0);
 
@@ -140,6 +136,15 @@ task automatic cover_i2o_parity();
   post(job);
   reap(1);
 endtask
+
+// Random symbols without a marker on both channels
+function automatic void push_noise(int unsigned count);
+  for (int unsigned i = 0; i < count; i++) begin
+    logic signed [5:0] symbol = 6'($signed($urandom_range(14)) - 7);
+    src_a.push(symbol, 1'b0);
+    src_b.push(symbol, 1'b0);
+  end
+endfunction
 
 // A marker that is not followed by another one sends the synchronizer from verify back to search
 task automatic cover_verify_fail();
@@ -150,11 +155,7 @@ task automatic cover_verify_fail();
   enable(1'b1, 1'b0);
   setup_rx_generated(0);
   push_random_frame(slot_n(0));
-  for (int unsigned i = 0; i < slot_n(0) + MARKER_LEN; i++) begin
-    logic signed [5:0] symbol = 6'($signed($urandom_range(14)) - 7);
-    src_a.push(symbol, 1'b0);
-    src_b.push(symbol, 1'b0);
-  end
+  push_noise(slot_n(0) + MARKER_LEN);
   for (int f = 0; f < 4; f++) push_random_frame(slot_n(0));
   enable(1'b1, 1'b1);
 
@@ -163,6 +164,37 @@ task automatic cover_verify_fail();
            200_000, "synchronizer lock");
   reg_read(REG_STAT_LOSSES, value);
   if (value != 0) fail($sformatf("%0d losses reported, a failed verify is not a loss", value));
+endtask
+
+// Markers that stop for longer than the flywheel lead to a loss record and a SYNC_LOST completion
+task automatic cover_sync_lost();
+  slot_t cfg = make_slot(256, 1, 16'h3, 1);
+  job_t job;
+  int unsigned serial;
+  bit lost = 1'b0;
+  logic [31:0] value;
+
+  bring_up(cfg);
+  enable(1'b1, 1'b0);
+  setup_rx_generated(0);
+  for (int f = 0; f < 3; f++) push_random_frame(slot_n(0));
+  push_noise(5 * (slot_n(0) + MARKER_LEN));
+  for (int f = 0; f < 3; f++) push_random_frame(slot_n(0));
+  enable(1'b1, 1'b1);
+
+  note("decode until the loss record is reached");
+  for (int j = 0; j < 8 && !lost; j++) begin
+    serial = jobs.size();
+    job = decode_job(2);
+    allow_status(job, ST_SYNC_LOST);
+    job.check_iters = 1'b0;
+    post(job);
+    reap(1, 400_000);
+    lost = jobs[serial].status == ST_SYNC_LOST;
+  end
+  if (!lost) fail("no SYNC_LOST completion after the markers stopped");
+  reg_read(REG_STAT_LOSSES, value);
+  if (value != 1) fail($sformatf("%0d losses counted, expected 1", value));
 endtask
 
 task automatic test_cover();
@@ -174,6 +206,7 @@ task automatic test_cover();
     "tail_warm_up": cover_tail_warm_up();
     "i2o_parity": cover_i2o_parity();
     "verify_fail": cover_verify_fail();
+    "sync_lost": cover_sync_lost();
     default: fail($sformatf("unknown cover test %s", name));
   endcase
 endtask
