@@ -14,6 +14,8 @@ import time
 
 BUILD_SIZES = {"large": 8, "small": 2}
 COMPILE_SECONDS = 1800
+# Coverage counters slow the simulation down, so a test's time limit is stretched by this factor
+COVERAGE_TIME_FACTOR = 3
 BAD_WORDS = ("FAIL", "%Error", "%Fatal")
 
 
@@ -151,6 +153,7 @@ class CompileCache:
 
 
 def run_test(test, build, seed, out_root, compiler, say, coverage=False):
+    max_seconds = test.max_seconds * (COVERAGE_TIME_FACTOR if coverage else 1)
     out = os.path.abspath(os.path.join(out_root, build, test.name))
     os.makedirs(out, exist_ok=True)
     for log in ("gen.log", "run.log", "coverage.dat"):
@@ -175,7 +178,7 @@ def run_test(test, build, seed, out_root, compiler, say, coverage=False):
         log = os.path.join(out, "gen.log")
         env = dict(os.environ, PYTHONPATH=os.pathsep.join(
             filter(None, [os.path.abspath("model"), os.environ.get("PYTHONPATH")])))
-        code, _ = run_logged(shlex.split(command), log, test.max_seconds, env)
+        code, _ = run_logged(shlex.split(command), log, max_seconds, env)
         if code is None:
             return result("FAIL", "vector generation timed out", "timeout", log)
         if code != 0:
@@ -193,11 +196,11 @@ def run_test(test, build, seed, out_root, compiler, say, coverage=False):
                f"+verilator+seed+{seed}"] + test.plusargs
     if coverage:
         command.append(f"+verilator+coverage+file+{os.path.join(out, 'coverage.dat')}")
-    code, _ = run_logged(command, log, test.max_seconds)
+    code, _ = run_logged(command, log, max_seconds)
     with open(log, errors="replace") as handle:
         lines = handle.read().splitlines()
     if code is None:
-        return result("FAIL", f"timeout after {test.max_seconds} s", "timeout", log)
+        return result("FAIL", f"timeout after {max_seconds} s", "timeout", log)
     bad = [line for line in lines if any(word in line for word in BAD_WORDS)]
     if code != 0:
         return result("FAIL", f"exit code {code}: {bad[0] if bad else 'no message'}", "fail",
