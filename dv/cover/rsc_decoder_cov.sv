@@ -39,13 +39,15 @@ module rsc_decoder_cov
     longint unsigned f2 = longint'(cfg.qpp_f2);
     longint unsigned tail = 0;
     longint unsigned first;
+    longint unsigned lowest;
     if (n == 0 || S < 2 || w == 0) return 1'b0;
     for (int unsigned s = 0; s < TAIL_STEPS; s++) begin
       int unsigned step = (int'(cfg.k) + s) % p;
       tail += longint'(cfg.punct_mask[2*step]) + longint'(cfg.punct_mask[2*step+1]);
     end
-    first = longint'(S - 1) * w;
-    for (longint unsigned i = (first > longint'(WARM_UP)) ? first - longint'(WARM_UP) : 0; i < first; i++) begin
+    first  = (longint'(S) - 1) * w;
+    lowest = (first > longint'(WARM_UP)) ? first - longint'(WARM_UP) : 0;
+    for (longint unsigned i = lowest; i < first; i++) begin
       if ((f1 * i + ((f2 * i) % n) * i) % n >= n - tail) return 1'b1;
     end
     return 1'b0;

@@ -5,13 +5,13 @@ module rsc_inner_sched_cov
 #(
     parameter int unsigned S = 8
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            start,
-    input logic                            done,
-    input logic [S-1:0]                    step_valid,
-    input llr_t [S-1:0]                    step_b,
-    input logic [S-1:0][SISO_TAG_W-1:0]    step_tag
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         start,
+    input logic                         done,
+    input logic [S-1:0]                 step_valid,
+    input llr_t [S-1:0]                 step_b,
+    input logic [S-1:0][SISO_TAG_W-1:0] step_tag
 );
 
   logic       [S-1:0] owned_seen;

@@ -8,22 +8,22 @@ module rsc_iter_ctrl_cov
     input logic clk,
     input logic rst_n,
 
-    input logic                job_start,
-    input logic                job_stop,
-    input logic   [ITER_W-1:0] max_iter,
-    input logic   [       1:0] stop_mask,
-    input crc_len_e            crc_len,
-    input logic                job_done,
-    input status_e             job_status,
-    input logic   [ITER_W-1:0] job_iters,
-    input logic                inner_start,
-    input logic                inner_done,
-    input logic                outer_start,
-    input logic   [     S-1:0] outer_lane_done,
-    input logic                pass_start,
-    input logic                pass_done,
-    input logic                pass_crc,
-    input logic                pass_changed
+    input logic                  job_start,
+    input logic                  job_stop,
+    input logic     [ITER_W-1:0] max_iter,
+    input logic     [       1:0] stop_mask,
+    input crc_len_e              crc_len,
+    input logic                  job_done,
+    input status_e               job_status,
+    input logic     [ITER_W-1:0] job_iters,
+    input logic                  inner_start,
+    input logic                  inner_done,
+    input logic                  outer_start,
+    input logic     [     S-1:0] outer_lane_done,
+    input logic                  pass_start,
+    input logic                  pass_done,
+    input logic                  pass_crc,
+    input logic                  pass_changed
 );
 
   logic         in_inner;

@@ -3,12 +3,12 @@
 module rsc_metric_manager_cov
   import rsc_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic       [NU_W-1:0] nu,
-    input logic                  xchg_step,
-    input logic                  xchg_first,
-    input rel_t       [M_MAX-1:0] xchg_delta
+    input logic             clk,
+    input logic             rst_n,
+    input logic [ NU_W-1:0] nu,
+    input logic             xchg_step,
+    input logic             xchg_first,
+    input rel_t [M_MAX-1:0] xchg_delta
 );
 
   logic tie;

@@ -86,7 +86,9 @@ endtask
 
 // Decode a case whose permutation reads an outer tail bit in the last segment's warm-up
 task automatic cover_tail_warm_up();
-  string command = $sformatf("python3 dv/tb/rsc_tb_cover_vectors.py tail_warm_up %0d %0d %s", S, seed, out_dir);
+  string command = $sformatf(
+      "python3 dv/tb/rsc_tb_cover_vectors.py tail_warm_up %0d %0d %s", S, seed, out_dir
+  );
   note($sformatf("running %s", command));
   if ($system(command) != 0) begin
     fail("cover vector generation failed");
@@ -160,8 +162,8 @@ task automatic cover_verify_fail();
   enable(1'b1, 1'b1);
 
   note("wait for lock after the failed verify");
-  reg_poll(REG_STATUS, 32'(((1 << SYNC_STATE_W) - 1) << STATUS_SYNC_STATE), 32'(SYNC_LOCK) << STATUS_SYNC_STATE,
-           200_000, "synchronizer lock");
+  reg_poll(REG_STATUS, 32'(((1 << SYNC_STATE_W) - 1) << STATUS_SYNC_STATE),
+           32'(SYNC_LOCK) << STATUS_SYNC_STATE, 200_000, "synchronizer lock");
   reg_read(REG_STAT_LOSSES, value);
   if (value != 0) fail($sformatf("%0d losses reported, a failed verify is not a loss", value));
 endtask
