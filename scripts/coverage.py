@@ -246,7 +246,7 @@ def main():
 
     for failure in failures:
         print(f"FAIL {failure}")
-    print(f"{'FAIL' if failures else 'PASS'}: make coverage BUILD={args.build}")
+    print(f"{'FAIL' if failures else 'PASS'}: make coverage, builds {args.build}")
     return 1 if failures else 0
 
 

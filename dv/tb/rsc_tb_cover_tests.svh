@@ -68,6 +68,42 @@ task automatic cover_abort();
   reap(1);
 endtask
 
+// Abort a decode shortly after the outer half of its second iteration starts
+task automatic cover_abort_outer();
+  slot_t cfg = make_slot(1024, 1, 16'h3, 1);
+  job_t job;
+  int unsigned serial;
+  int unsigned outer_halves = 0;
+  longint unsigned abort_cycle;
+
+  bring_up(cfg);
+  fast_memory();
+  start_rx(4);
+  wait_frames(1, "first frame");
+
+  note("abort in the outer half of iteration 2");
+  serial = jobs.size();
+  job = decode_job(8);
+  expect_status(job, ST_ABORTED);
+  post(job);
+  wait_fetch(serial);
+  while (outer_halves < 2) begin
+    @(posedge clk);
+    if (dut.u_decoder.u_iter_ctrl.outer_start) outer_halves++;
+  end
+  wait_cycles(20);
+  abort_job(jobs[serial].index);
+  abort_cycle = cycle;
+  wait_done(serial);
+  check_recovery("abort in an outer half", abort_cycle, serial, 1'b0);
+  reap(1);
+
+  note("a decode after the abort");
+  job = decode_job(2);
+  post(job);
+  reap(1);
+endtask
+
 // Wrap both rings of four entries twice
 task automatic cover_rings();
   slot_t cfg = make_slot(128, 1, 16'h3, 1);
@@ -204,6 +240,7 @@ task automatic test_cover();
   if (!$value$plusargs("cover=%s", name)) name = "missing";
   case (name)
     "abort": cover_abort();
+    "abort_outer": cover_abort_outer();
     "rings": cover_rings();
     "tail_warm_up": cover_tail_warm_up();
     "i2o_parity": cover_i2o_parity();
