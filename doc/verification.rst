@@ -35,6 +35,14 @@ Testbench          What it covers
 
 Tests are listed per unit in ``dv/tests/*.list`` and run with ``make test BUILD=large|small [TEST=name] [SEED=n]``.
 
+Random initial state
+--------------------
+
+Every test is compiled with ``--x-assign unique --x-initial unique`` and run with ``+verilator+rand+reset+2`` and
+``+verilator+seed+`` set to ``SEED``, so every register, memory word and X assignment starts from a value drawn from the
+run's seed. A different ``SEED`` gives a different initial state as well as different stimulus. A check that samples the
+first clock edge must not expect a reset value there, because nothing has been reset before that edge.
+
 Fault injection
 ---------------
 
@@ -56,3 +64,70 @@ encoder interleaver    ``u_encoder.u_ilv_ram``                                  
 
 A flipped bit in a word that the job later reads makes the job complete with PARITY. The error log names the memory
 and gives the buffer in address bit 20, the bank in bits 19 to 16 and the word in bits 15 to 0.
+
+Coverage
+--------
+
+``make test COVERAGE=1`` compiles every testbench with Verilator's line coverage (``--coverage-line``), which also
+records each arm of every ``if`` and ``case`` as a branch point, and with the cover points (``--coverage-user``). Each
+test writes ``coverage.dat`` into its output folder. The counters slow the simulation down, so with ``COVERAGE=1`` the
+runner allows every test three times its registered time limit. ``make coverage`` then merges the data of every test registered for
+a build with ``verilator_coverage`` and reports, per build, the lines and branches of ``rtl/`` that were hit and the hit
+count of every cover point. It fails when a registered test left no data, when the line or the branch figure of a build
+is below 90 %, when an exclusion no longer matches its source line, and when a cover point is unhit or not listed. The
+merged data, an lcov file and the annotated sources are placed in ``coverage/<build>/`` under ``OUT`` (``build/`` by
+default).
+
+Toggle coverage is not collected. Testbenches, checkers and cover modules are not counted.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one line range per row with the text that its first line must
+still contain and the reason. Only code that can never run in the product is excluded: functions that are evaluated
+during elaboration and simulation-only fault-injection hooks.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in bound modules under ``dv/cover/``, one file per
+unit, and ``dv/coverage/cover_points.tsv`` lists each one with what it shows. The tests that hit a point are named where
+only one or two do.
+
+======================================  ==========================================================================
+Cover module                            Points
+======================================  ==========================================================================
+``rsc_job_engine_cov``                  every completion status, both rings wrapping, the completion ring full
+                                        with a descriptor waiting, an abort during a descriptor fetch, while the job
+                                        waits for a frame and during the completion write
+``rsc_iter_ctrl_cov``                   every stop cause (CRC, stable decisions, iteration limit, stop request,
+                                        parity, bus error), an abort in an inner half, an outer half and a packer pass
+``rsc_decoder_cov``                     every rate, every CRC length, a parity error in every decoder memory, an outer
+                                        tail bit read at an inner position of the last segment's warm-up
+``rsc_encoder_cov``                     a parity error in the encoder interleaver memory
+``rsc_axi_mgr_cov``                     two read and two write bursts outstanding, an AXI error on a descriptor read,
+                                        an encoder data read, a decoder data write and a completion write
+``rsc_sync_fsm_cov``                    every state transition, reacquisition after a loss, the flywheel, slip, loss
+                                        and inversion events, a slip of 1 to 7 symbols either way
+``rsc_llr_store_cov``                   a marker held while the store waits for a free buffer (the ping-pong swap)
+``rsc_inner_sched_cov``                 a segment whose owned channel values are all erasures
+``rsc_metric_manager_cov``              a zero-difference tie after the first step of a window
+``rsc_siso_engine_cov``                 both reliability rules, ``nu`` from 1 to 4 for the inner and the outer code
+======================================  ==========================================================================
+
+The tests in ``dv/tb/rsc_tb_cover_tests.svh`` exist for points that the other tests leave unhit on one build or both.
+Expected values come from the model and from the Interface specification.
+
+==========================  ===================================================================================
+Test                        What it does
+==========================  ===================================================================================
+``top_cover_abort``         aborts a decode during its descriptor fetch, while it waits for a frame and while the
+                            packer writes its data, each completing with ABORTED
+``top_cover_abort_outer``   aborts a decode in the outer half of its second iteration
+``top_cover_rings``         wraps both rings of four entries with nine jobs
+``top_cover_warm_up``       decodes a model case whose permutation, drawn by ``dv/tb/rsc_tb_cover_vectors.py``,
+                            reads an outer tail bit in the last segment's warm-up
+``top_cover_i2o_parity``    flips a bit in every ``E_i2o`` word during iteration 2 and expects PARITY with an error
+                            log entry for ``E_i2o``
+``top_cover_verify_fail``   sends a marker with no marker after it, then good frames, and waits for lock without
+                            a loss
+``top_cover_sync_lost``     stops the markers for longer than the flywheel and decodes until a job completes with
+                            SYNC_LOST
+==========================  ===================================================================================

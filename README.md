@@ -32,13 +32,15 @@ You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with Nu
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test BUILD=large` | every test of the large build (`BUILD=small` for the small one) |
 | `make test BUILD=small TEST=sync_slip SEED=11` | one test with one seed |
+| `make test BUILD=large COVERAGE=1` | the same tests compiled with line and cover-point coverage, each leaving `coverage.dat` in its output folder |
+| `make coverage` | line, branch and cover-point figures of both builds from that data, with the exclusions of `dv/coverage/exclusions.tsv` |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make model` | floating-point and fixed-point curves of the reference model |
 | `make synth BUILD=large` | synthesis to IHP SG13G2 cells and timing at the slow corner |
 | `make pnr DESIGN=rsc_ram DESIGN_PARAMS="DEPTH 2049 WIDTH 6"` | place and route of one unit with the OpenROAD flow |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | every enabled mutant against its test |
-| `bash .ci/run` | what CI runs: `make ci`, which is lint, test on both builds, elab, formal and mutants |
+| `bash .ci/run` | what CI runs: `make ci`, which is lint, test on both builds with coverage, coverage, elab, formal and mutants |
 
 The full design is far past 40,000 cells (about 134,000 cells per SISO engine), so `make pnr` lays it out one unit at a time from the one config in `syn/config.mk` and the one SDC in `syn/rsc.sdc`, with `DESIGN` naming the unit and `DESIGN_PARAMS` its parameters. Only a RAM block has been laid out so far.
 
@@ -54,7 +56,7 @@ A test is registered with one line in `dv/tests/<unit>.list`:
 <test_name> <tb_top> <tb_filelist> <builds> <max_seconds> <gen_cmd> [plusargs...]
 ```
 
-The runner compiles `rtl/rsc_<build>.f`, the SRAM models, the checkers and the testbench list with `-GS=8` or `-GS=2`, then runs the binary with `+seed=` and `+out=`. A test passes only when it exits with 0, prints a line starting with `PASS`, and prints no line containing `FAIL`, `%Error` or `%Fatal`. A test named in `dv/tests/known_failures.list` is reported as XFAIL or XPASS and does not fail the run.
+The runner compiles `rtl/rsc_<build>.f`, the SRAM models, the checkers and the testbench list with `-GS=8` or `-GS=2` and `--x-assign unique --x-initial unique`, then runs the binary with `+seed=`, `+out=`, `+verilator+rand+reset+2` and `+verilator+seed+` set from `SEED`, so every test starts from a random initial state. A test passes only when it exits with 0, prints a line starting with `PASS`, and prints no line containing `FAIL`, `%Error` or `%Fatal`. A test named in `dv/tests/known_failures.list` is reported as XFAIL or XPASS and does not fail the run.
 
 Mutants are one-line faults kept in `dv/mutants/mutants.tsv`. `dv/mutants/draw_mutants.py` adds rows to the table (`--dry-run` shows them first), and each row is run against the test that `dv/mutants/unit_tests.tsv` names for its unit. A row is enabled once that test passes.
 
@@ -71,6 +73,8 @@ Figures measured in this tree, with the command that measured each. A target is 
 | Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 195 in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
 | Mutants | 30 killed or proved equivalent, at most 2 waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor listed in the known issues | `make mutants` |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,031 of 3,070), 97.9 % of branches (1,630 of 1,665); small 98.7 % and 97.8 % (3,029 and 1,629); 80 of 80 cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
+| Test step of CI with coverage, both builds | CI within half an hour on 8 cores | about 42 minutes (small) and 48 minutes (large) on a shared, loaded machine; about 45 minutes for both on 2 cores, an estimate from the CPU time, see known issues | `make test BUILD=small PARALLEL=2 COVERAGE=1`, `make test BUILD=large PARALLEL=2 COVERAGE=1` |
 | Worst setup slack at the slow corner, 64 MHz | 0 ns or more | not measured, see known issues | `make synth` |
 | Routed design, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | not run, see known issues | `make pnr` |
 
