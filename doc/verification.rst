@@ -68,28 +68,30 @@ and gives the buffer in address bit 20, the bank in bits 19 to 16 and the word i
 Coverage
 --------
 
-``make test COVERAGE=1`` compiles every testbench with Verilator's line coverage (``--coverage-line``), which also
-records each arm of every ``if`` and ``case`` as a branch point, and with the cover points (``--coverage-user``). Each
-test writes ``coverage.dat`` into its output folder. The counters slow the simulation down, so with ``COVERAGE=1`` the
-runner allows every test three times its registered time limit. ``make coverage`` then merges the data of every test registered for
-a build with ``verilator_coverage`` and reports, per build, the lines and branches of ``rtl/`` that were hit and the hit
-count of every cover point. It fails when a registered test left no data, when the line or the branch figure of a build
-is below 90 %, when an exclusion no longer matches its source line, and when a cover point is unhit or not listed. The
-merged data, an lcov file and the annotated sources are placed in ``coverage/<build>/`` under ``OUT`` (``build/`` by
-default).
+``make test COVERAGE=1`` compiles every testbench with Verilator's line coverage (``--coverage-line``) and with the
+cover points (``--coverage-user``). Verilator places a counter on every block and on every arm of an ``if``, ``case``
+or ``?:``, and each test writes its counters to ``coverage.dat`` in its output folder. The counters slow the simulation
+down, so with ``COVERAGE=1`` the runner allows every test three times its registered time limit.
+
+``make coverage`` merges the data of every test registered for a build with ``verilator_coverage`` and reports two
+figures per build for the files under ``rtl/``. The line figure is the share of source lines whose counters were hit.
+The branch figure is the share of counters (blocks and arms) that were hit, a counter being hit when any testbench or
+parameter set hit it. The target is 90 % for each. ``make coverage`` also lists the hit count of every cover point. It
+fails when a registered test left no data, when a figure of a build is below 90 %, when an exclusion no longer matches
+its source line, and when a cover point is unhit or not listed. The merged data, an lcov file and the annotated sources
+are placed in ``coverage/<build>/`` under ``OUT`` (``build/`` by default).
 
 Toggle coverage is not collected. Testbenches, checkers and cover modules are not counted.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one line range per row with the text that its first line must
-still contain and the reason. Only code that can never run in the product is excluded: functions that are evaluated
-during elaboration and simulation-only fault-injection hooks.
+still contain and the reason. Only code that never runs in the product is excluded: functions that are evaluated during
+elaboration, simulation-only fault-injection hooks and the RAM wrapper's bound checker, which sits under ``rtl/``.
 
 Cover points
 ~~~~~~~~~~~~
 
 The cover points of the test plan are ``cover property`` statements in bound modules under ``dv/cover/``, one file per
-unit, and ``dv/coverage/cover_points.tsv`` lists each one with what it shows. The tests that hit a point are named where
-only one or two do.
+unit, and ``dv/coverage/cover_points.tsv`` lists each one with what it shows.
 
 ======================================  ==========================================================================
 Cover module                            Points
