@@ -71,7 +71,8 @@ Coverage
 ``make test COVERAGE=1`` compiles every testbench with Verilator's line coverage (``--coverage-line``) and with the
 cover points (``--coverage-user``). Verilator places a counter on every block and on every arm of an ``if``, ``case``
 or ``?:``, and each test writes its counters to ``coverage.dat`` in its output folder. The counters slow the simulation
-down, so with ``COVERAGE=1`` the runner allows every test three times its registered time limit.
+down, by about half in the decoder tests, so coverage is off unless ``COVERAGE=1`` is given, and then the runner allows
+every test three times its registered time limit.
 
 ``make coverage`` merges the data of every test registered for a build with ``verilator_coverage`` and reports two
 figures per build for the files under ``rtl/``. The line figure is the share of source lines whose counters were hit.
