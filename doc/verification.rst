@@ -35,6 +35,44 @@ Testbench          What it covers
 
 Tests are listed per unit in ``dv/tests/*.list`` and run with ``make test BUILD=large|small [TEST=name] [SEED=n]``.
 
+Extrinsic monitor
+-----------------
+
+In ``rsc_tb_top`` a monitor (``dv/tb/rsc_tb_ext_mon.sv``) is bound into ``rsc_decoder`` and follows every DECODE job
+from its job port. It keeps a shadow of every ``E_i2o`` and ``E_o2i`` write and every decision word, saves them at the
+end of each half, and records the channel LLRs as the decoder reads them. When the job completes it compares every
+extrinsic of every half of every iteration, every decision, ``iters_used``, ``corrected_bits`` and the status with the
+reference model. A mismatch prints a FAIL line with the job, the half, the lane, the position, the expected and the
+seen value, so every top-level test that decodes checks the engines value by value.
+
+The expected trace comes from one of two places. A model case registers, for each of its jobs, the trace that
+``dv/tb/rsc_tb_vectors.py`` writes beside the vectors, and the monitor then also compares the LLRs read with the
+model's channel values. For any other decode job (generated frames, throughput runs, preamble frames) the monitor
+writes the job's latched slot, both trellises and the LLRs read to ``monitor/job<n>`` in the test's folder and runs
+``dv/tb/rsc_tb_trace.py``, which decodes them with the model. These jobs check the decoder but not the receive path,
+which has its own tests. A job that ends with ABORTED, PARITY or BUS_ERR is compared up to its last completed outer
+half, and DESC_ERR and SYNC_LOST jobs start no decode.
+
+Closure tests
+-------------
+
+========================  =========================================================================================
+Test                      What it checks
+========================  =========================================================================================
+``top_loopback_<rate>``   An ENCODE job's modulator frame, checked against the testbench's encoder and the model's,
+                          is sent five times through the model's channel, with seeded noise on both inputs. Channel B
+                          repeats three symbols in the third copy, after lock, and is realigned at the next marker.
+                          A DECODE job on the fourth copy completes with status OK, bit-exact with the model's decode
+                          of the same symbols. One test per rate (1/2, 2/3, 3/4, 4/5)
+``top_axi_outstanding``   Read data and write responses are held for 250 cycles. An ENCODE job and a decode of a
+                          K = 4096 model frame must reach two read and two write bursts outstanding and never three,
+                          cover their buffers in address order on every pass, match the model, and write no completion
+                          while a data write response is due
+``top_abort_iters``       Aborts in the inner half of iteration 1, the outer half of iteration 1, the inner half of
+                          iteration 3 and the outer half of iteration 4, each checking ``iters_used`` as the
+                          Interface specification defines it for an aborted job
+========================  =========================================================================================
+
 Fault injection
 ---------------
 

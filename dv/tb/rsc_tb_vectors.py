@@ -10,8 +10,8 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
 from rsc_model import channel, codes, crc, encoder, qpp  # noqa: E402
-from rsc_model.decoder import decode  # noqa: E402
 from rsc_model.trellis import edge_value  # noqa: E402
+from rsc_tb_trace import write_trace  # noqa: E402
 
 BUILDS = {"large": 8, "small": 2, "8": 8, "2": 2}
 MARKER = 0x034776C7272895B0
@@ -34,6 +34,7 @@ CASES = {
     "stop_stable": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=12, stop=2, ebn0=2.5),
     "stop_limit": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=5, stop=0, ebn0=1.5),
     "first_job_stable": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=10, stop=2, ebn0=2.5, same=True),
+    "axi_outstanding": dict(k=4096, rate="1/2", crc=16, jobs=1, max_iter=3, stop=0),
 }
 
 
@@ -69,7 +70,7 @@ def main():
     if slot.n % engines:
         sys.exit("S = %d does not divide N = %d" % (engines, slot.n))
     outer = codes.trellis(codes.DEFAULT_OUTER)
-    inner = codes.trellis(codes.DEFAULT_INNER)
+    inner = codes.trellis(spec.get("inner", codes.DEFAULT_INNER))
     two = spec.get("two", False)
     ebn0 = spec.get("ebn0", EBN0_DEFAULT)
     rate = (slot.k - crc_len) / slot.n
@@ -115,7 +116,7 @@ def main():
     # Receive weights per job frame
     wa, wb, ea, eb = spec.get("weights", (8, 8, 1, 1) if two else (8, 8, 1, 0))
     outer_rows, outer_nu, _ = codes.table(codes.DEFAULT_OUTER)
-    inner_rows, inner_nu, _ = codes.table(codes.DEFAULT_INNER)
+    inner_rows, inner_nu, _ = codes.table(spec.get("inner", codes.DEFAULT_INNER))
     peak = 64 * 8 * (wa * ea + wb * eb) // 8
     case = [("k", slot.k), ("period", slot.period), ("mask", slot.mask), ("f1", slot.f1), ("f2", slot.f2),
             ("crc_len", qpp.CRC_CODES[crc_len]), ("crc_poly", slot.crc_poly), ("scale", slot.scale),
@@ -137,8 +138,8 @@ def main():
     for j in range(jobs):
         f = preamble + j
         chan = channel.combine(sym_a[f, 64:], seen_b[f, 64:], wa, wb, enable_a=bool(ea), enable_b=bool(eb))
-        result = decode(slot, outer, inner, chan[np.newaxis, :], engines, spec["max_iter"],
-                        bool(spec["stop"] & 1), bool(spec["stop"] & 2))
+        result = write_trace(os.path.join(args.out, "trace%d" % j), slot, outer, inner, chan, engines,
+                             spec["max_iter"], spec["stop"])
         check = 0 if ("slip" in spec and j == spec["slip"][0]) else 1
         status = int(result.status[0])
         lines.append("%d %d %d %d %d %d" % (spec["max_iter"], spec["stop"], check, status,
