@@ -436,7 +436,7 @@ Word    Bits     Field               Description
 ======  =======  ==================  ==============================================================================
 0       [31:0]   ``tag``             descriptor tag, 0 when the descriptor could not be read
 0       [39:32]  ``status``          see below
-0       [44:40]  ``iters_used``      iterations run, 0 when nothing was decoded
+0       [44:40]  ``iters_used``      iterations run, 0 when nothing was decoded (see below for an aborted job)
 0       [63:48]  ``sq_index``        submission ring index of the job
 1       [31:0]   ``corrected_bits``  channel symbols whose decoded code bit differs from the stored LLR sign
 1       [47:32]  ``sync_offset``     signed slip offset of the frame, in symbols
@@ -446,6 +446,10 @@ Word    Bits     Field               Description
 ======  =======  ==================  ==============================================================================
 
 Fields that do not apply to a job (the sync fields of an ENCODE job, for example) are 0.
+
+For a DECODE job that completes with ABORTED, ``iters_used`` is the number of iterations whose outer half had completed
+when the abort took effect. It is 0 when the job is aborted before the first outer half completes, in the inner half of
+iteration 1 for example. An abort in the inner or the outer half of iteration ``i`` gives ``i - 1``.
 
 =====  ===============  ==========================================================================================
 Code   Status           Produced when

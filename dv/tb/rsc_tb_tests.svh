@@ -1237,6 +1237,7 @@ endtask
 
 // Model cases
 `include "rsc_tb_model_case.svh"
+`include "rsc_tb_closure_tests.svh"
 
 task automatic run_test(string name);
   apply_reset(10);
@@ -1257,6 +1258,10 @@ task automatic run_test(string name);
     "throughput": test_throughput();
     "parity": test_parity();
     "model_case": test_model_case();
+    "loopback": test_loopback();
+    "abort_iters": test_abort_iters();
+    "axi_outstanding": test_axi_outstanding();
+    "throughput_gen": test_throughput_gen();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
