@@ -80,3 +80,8 @@ Implementation and sign-off
        two-burst limit is checked by assertion only.
    * - A job aborted during a decode reports ``iters_used`` of 0.
      - The Interface specification does not define ``iters_used`` for an aborted job, and no test checks it.
+   * - ``top_decode_gen``, ``top_loopback_gen``, ``top_throughput_large_gen`` and ``top_throughput_small_gen`` fail.
+       They are listed known failures.
+     - General inner codes are not yet in the RTL. The tests run the 4-state code (1 + D^2)/(1 + D + D^2) of the
+       reference model and pass once the decoder follows the Decoding algorithm, section First inner half of a general
+       code.

@@ -35,8 +35,9 @@ endfunction
 // ENCODE job, its modulator frame through the model's channel on both inputs, then a DECODE job on it
 task automatic test_loopback();
   string rate;
-  string inner_option = "";
+  string options = "";
   string inner_name;
+  string ebn0;
   logic [63:0] words[$];
   bit frame[$];
   job_t job;
@@ -47,9 +48,10 @@ task automatic test_loopback();
     fail("no +rate= given");
     return;
   end
-  if ($value$plusargs("inner=%s", inner_name)) inner_option = {" --inner ", inner_name};
+  if ($value$plusargs("inner=%s", inner_name)) options = {" --inner ", inner_name};
+  if ($value$plusargs("ebn0=%s", ebn0)) options = {options, " --ebn0 ", ebn0};
   run_script($sformatf("python3 dv/tb/rsc_tb_loopback.py setup %s %s %0d %s%s", rate, build_name(), seed, out_dir,
-                       inner_option));
+                       options));
   if (errors != 0 || !read_case()) return;
 
   // Encode the model's source words
@@ -78,7 +80,7 @@ task automatic test_loopback();
   for (int unsigned i = 0; i < sink.frame_length(frames_before); i++) $fdisplay(fd, "%0d", sink.frame_bit(frames_before, i));
   $fclose(fd);
   run_script($sformatf("python3 dv/tb/rsc_tb_loopback.py link %s %s %0d %s%s", rate, build_name(), seed, out_dir,
-                       inner_option));
+                       options));
   if (errors != 0) return;
 
   // Decode the received frame as a model case, the rings kept

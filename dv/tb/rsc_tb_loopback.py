@@ -28,6 +28,9 @@ RATES = {
     "4_5": dict(rate="4/5", k=1020, outer="ff75_lsb", ebn0=3.0),
 }
 
+# Symbols of the job frame sent before the preamble frames are counted, past the slipped frame's late queueing
+CAPTURE_WAIT = 700
+
 # Channel B slips by this many repeated symbols in the middle of the last preamble frame, after lock
 SLIP_B = 3
 
@@ -70,7 +73,7 @@ def case_items(slot, spec, inner_name, engines):
             ("rule", slot.rule), ("nu_outer", outer_nu), ("nu_inner", inner_nu), ("marker_hi", MARKER >> 32),
             ("marker_lo", MARKER & 0xffffffff), ("acquire", int(0.6 * peak)), ("track", int(0.5 * peak)),
             ("misses", 3), ("jobs", 1), ("preamble", PREAMBLE), ("n", slot.n), ("weight_a", 8), ("weight_b", 8),
-            ("enable_a", 1), ("enable_b", 1), ("same", 0), ("engines", engines)]
+            ("enable_a", 1), ("enable_b", 1), ("same", 0), ("engines", engines), ("capture_wait", CAPTURE_WAIT)]
 
 
 def setup(args, spec, engines):
@@ -148,9 +151,12 @@ def main():
     parser.add_argument("seed", type=int)
     parser.add_argument("out")
     parser.add_argument("--inner", default=codes.DEFAULT_INNER)
+    parser.add_argument("--ebn0", type=float, default=None, help="Eb/N0 of each channel in dB, else the rate's")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    spec = RATES[args.rate]
+    spec = dict(RATES[args.rate])
+    if args.ebn0 is not None:
+        spec["ebn0"] = args.ebn0
     if args.step == "setup":
         setup(args, spec, BUILDS[args.build])
     else:
