@@ -73,7 +73,8 @@ Test                      What it checks
                           Interface specification defines it for an aborted job
 ``top_decode_gen``        Two model frames with noise, coded with the 4-state general inner code
                           (1 + D^2)/(1 + D + D^2), decoded and compared value by value
-``top_loopback_gen``      The rate 1/2 loopback with the same inner code, at 12 dB per channel, where the model decodes it
+``top_loopback_gen``      The rate 1/2 loopback with the same inner code, at 10 dB per channel, where the model
+                          decodes it
 ``top_throughput_*_gen``  The throughput runs (K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40,
                           back-to-back jobs) with the same inner code, against 18 Mbit/s (large build) and 4.8 Mbit/s
                           (small build)

@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from rsc_model import qpp  # noqa: E402
 from rsc_model.decoder import decode  # noqa: E402
-from rsc_model.trellis import M_MAX, NU_WIDTH, Trellis  # noqa: E402
+from rsc_model.trellis import M_MAX, NU_WIDTH, Trellis, classify  # noqa: E402
 
 CRC_BITS = {0: 0, 1: 16, 2: 24, 3: 32}
 
@@ -75,7 +75,9 @@ def main():
     if len(chan) != slot.n:
         sys.exit("chan_read.txt has %d values, N is %d" % (len(chan), slot.n))
     outer = unpack_trellis(fields["outer"])
-    inner = unpack_trellis(fields["inner"])
+    inner = classify(unpack_trellis(fields["inner"]))
+    if not inner.valid:
+        sys.exit("the job's inner trellis is not a valid inner code: %s" % inner.reason)
     print("trace: K %d N %d S %d, max_iter %d, stop %d" % (slot.k, slot.n, fields["s"], fields["max_iter"],
                                                             fields["stop"]), flush=True)
     result = write_trace(folder, slot, outer, inner, chan, fields["s"], fields["max_iter"], fields["stop"])

@@ -35,7 +35,7 @@ CASES = {
     "stop_limit": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=5, stop=0, ebn0=1.5),
     "first_job_stable": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=10, stop=2, ebn0=2.5, same=True),
     "axi_outstanding": dict(k=4096, rate="1/2", crc=16, jobs=1, max_iter=3, stop=0),
-    "decode_gen": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=8, stop=1, ebn0=12.0, inner="rec_4_n"),
+    "decode_gen": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=8, stop=1, ebn0=8.0, inner="rec_4_n"),
 }
 
 
