@@ -60,9 +60,9 @@ Closure tests
 Test                      What it checks
 ========================  =========================================================================================
 ``top_loopback_<rate>``   An ENCODE job's modulator frame, checked against the testbench's encoder and the model's,
-                          is sent five times through the model's channel, with seeded noise on both inputs. Channel B
-                          repeats three symbols in the third copy, after lock, and is realigned at the next marker.
-                          A DECODE job on the fourth copy completes with status OK, bit-exact with the model's decode
+                          is sent four times through the model's channel, with seeded noise on both inputs. Channel B
+                          repeats three symbols in the second copy, after lock, and is realigned at the next marker.
+                          A DECODE job on the third copy completes with status OK, bit-exact with the model's decode
                           of the same symbols. One test per rate (1/2, 2/3, 3/4, 4/5)
 ``top_axi_outstanding``   Read data and write responses are held for 250 cycles. An ENCODE job and a decode of a
                           K = 4096 model frame must reach two read and two write bursts outstanding and never three,

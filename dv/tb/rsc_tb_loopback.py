@@ -16,7 +16,7 @@ from rsc_tb_trace import write_trace  # noqa: E402
 BUILDS = {"large": 8, "small": 2, "8": 8, "2": 2}
 MARKER = 0x034776C7272895B0
 CRC_LEN = 16
-PREAMBLE = 3
+PREAMBLE = 2
 MAX_ITER = 8
 STOP_CRC = 1
 
@@ -28,10 +28,7 @@ RATES = {
     "4_5": dict(rate="4/5", k=1020, outer="ff75_lsb", ebn0=3.0),
 }
 
-# Symbols of the job frame sent before the preamble frames are counted, past the slipped frame's late queueing
-CAPTURE_WAIT = 700
-
-# Channel B slips by this many repeated symbols in the middle of the last preamble frame, after lock
+# Channel B repeats this many symbols in the middle of the last preamble frame, after lock
 SLIP_B = 3
 
 
@@ -73,7 +70,7 @@ def case_items(slot, spec, inner_name, engines):
             ("rule", slot.rule), ("nu_outer", outer_nu), ("nu_inner", inner_nu), ("marker_hi", MARKER >> 32),
             ("marker_lo", MARKER & 0xffffffff), ("acquire", int(0.6 * peak)), ("track", int(0.5 * peak)),
             ("misses", 3), ("jobs", 1), ("preamble", PREAMBLE), ("n", slot.n), ("weight_a", 8), ("weight_b", 8),
-            ("enable_a", 1), ("enable_b", 1), ("same", 0), ("engines", engines), ("capture_wait", CAPTURE_WAIT)]
+            ("enable_a", 1), ("enable_b", 1), ("same", 0), ("engines", engines)]
 
 
 def setup(args, spec, engines):

@@ -147,7 +147,7 @@ task automatic test_model_case();
   // Count the preamble frames captured, once the first job frame has started or the input has stopped
   stalled   = 0;
   last_sent = 0;
-  while (src_a.sent < pre_a.size() + MARKER_LEN + case_get("capture_wait", 250) && stalled < 1000) begin
+  while (src_a.sent < pre_a.size() + MARKER_LEN + 250 && stalled < 1000) begin
     @(posedge clk);
     stalled   = (src_a.sent == last_sent) ? stalled + 1 : 0;
     last_sent = src_a.sent;
