@@ -45,7 +45,7 @@ extrinsic of every half of every iteration, every decision, ``iters_used``, ``co
 reference model. A mismatch prints a FAIL line with the job, the half, the lane, the position, the expected and the
 seen value, so every top-level test that decodes checks the engines value by value.
 
-The expected trace comes from one of two places. A model case registers, for each of its jobs, the trace that
+The expected trace comes from one of two places. A model case registers, for each job frame it checks, the trace that
 ``dv/tb/rsc_tb_vectors.py`` writes beside the vectors, and the monitor then also compares the LLRs read with the
 model's channel values. For any other decode job (generated frames, throughput runs, preamble frames) the monitor
 writes the job's latched slot, both trellises and the LLRs read to ``monitor/job<n>`` in the test's folder and runs
