@@ -80,11 +80,6 @@ Implementation and sign-off
      - The extra pulse in the first clock after reset is cleared by the controller before any outer half reads it,
        so no test can observe it. The argument has not been proved with eqy, and the two waivers are taken by m013 and
        m015.
-   * - The AXI manager never had more than one read and one write burst outstanding in the top-level tests.
-     - The memory model answers in order and the units issue at most one burst at a time in the cases run. The
-       two-burst limit is checked by assertion only.
-   * - A job aborted during a decode reports ``iters_used`` of 0.
-     - The Interface specification does not define ``iters_used`` for an aborted job, and no test checks it.
    * - ``top_decode_gen``, ``top_loopback_gen``, ``top_throughput_large_gen`` and ``top_throughput_small_gen`` fail.
        They are listed known failures.
      - General inner codes are not yet in the RTL. The tests run the 4-state code (1 + D^2)/(1 + D + D^2) of the
