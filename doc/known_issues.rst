@@ -44,11 +44,6 @@ Receive path
    * - A weight change applies to symbol pairs that were accepted about 95 pairs before the write.
      - The weights are applied where the symbols leave the per-channel deskew lines, to avoid about 1,000 flops of
        weighted delay.
-   * - A polarity correction of one channel reaches the last 19 symbols of the frame ahead of the inverted marker.
-       ``top_sync_invert`` fails and is a listed known failure.
-     - The Receive path document says an inversion damages only the frame in which it happens. The extrinsic monitor
-       sees job frame 0 of the case combined as ``a - b`` over its last 19 positions, so every later extrinsic of that
-       job differs from the model, although the job still completes OK.
 
 Implementation and sign-off
 ---------------------------

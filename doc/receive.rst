@@ -70,8 +70,9 @@ the aligner acts once per frame after the later of the two windows:
 * If the two channels disagree on polarity, the channel whose polarity differs from that of the current frame is
   corrected. When both are inverted the channels are left alone, and the combined stream is inverted instead.
 
-The new delay and polarity take effect before the first symbol of the marker leaves the deskew line, so the marker and
-the frame behind it are combined from aligned channels. The frame in which a channel slipped is combined from misaligned
+The new delay takes effect before the first symbol of the marker leaves the deskew line, so the marker and the frame
+behind it are combined from aligned channels. A polarity correction takes effect exactly at the first symbol of the
+marker, so the end of the previous frame keeps the polarity it was sent with. The frame in which a channel slipped is combined from misaligned
 symbols after the slip point and is normally lost to the decoder.
 
 After reset both channels start at the same delay with no correction, so the demodulators must deliver aligned symbols

@@ -26,6 +26,9 @@ module rsc_sync_align
   // Steps between a channel's correlator output and the combined one, beyond the delay
   localparam int unsigned CHANNEL_LEAD = 1 + SYNC_COMBINE_STAGES;
 
+  // Offset, below the marker hit, of the step before the marker's first symbol reaches the tap
+  localparam int unsigned FLIP_LAG = SYNC_CORR_STAGES + MARKER_LEN + CHANNEL_LEAD;
+
   typedef logic signed [WIN_W-1:0] win_t;
   typedef logic signed [DELAY_SUM_W-1:0] delay_sum_t;
 
@@ -55,6 +58,9 @@ module rsc_sync_align
   delay_sum_t shifted[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0][DESKEW_W-1:0] delay_d;
   logic [NUM_CHANNELS-1:0] invert_d;
+  logic [NUM_CHANNELS-1:0] flip_pending;
+  sync_offset_t flip_at[NUM_CHANNELS];
+  sync_offset_t flip_at_d[NUM_CHANNELS];
 
   assign corr[CH_A] = corr_a;
   assign corr[CH_B] = corr_b;
@@ -123,6 +129,14 @@ module rsc_sync_align
     end
   end
 
+  // Place each polarity change on the first marker symbol at the channel's tap
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      flip_at_d[c] = sync_offset_t'(best_offset_q[c]) + sync_offset_t'(delay_d[c]) -
+          sync_offset_t'(delay[c]) - sync_offset_t'(FLIP_LAG);
+    end
+  end
+
   // Track the window bests
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -146,15 +160,19 @@ module rsc_sync_align
     end
   end
 
-  // Apply the new delays and polarities one clock after the decision
+  // Apply the new delays one clock after the decision
+  // A polarity change waits until the marker's first symbol reaches the tap, because the tap
+  // still carries the end of the previous frame, which must keep its own polarity.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       decided <= 1'b0;
       apply   <= 1'b0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        delay[c] <= DESKEW_W'(DESKEW_NOMINAL);
+        delay[c]   <= DESKEW_W'(DESKEW_NOMINAL);
+        flip_at[c] <= '0;
       end
       invert <= '0;
+      flip_pending <= '0;
       ev_deskew <= 1'b0;
     end else begin
       apply <= decide;
@@ -164,9 +182,21 @@ module rsc_sync_align
       end else if (decide) begin
         decided <= 1'b1;
       end
+
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (!tracking) begin
+          flip_pending[c] <= 1'b0;
+        end else if (apply) begin
+          flip_pending[c] <= invert_d[c] != invert[c];
+          flip_at[c] <= flip_at_d[c];
+        end else if (step && flip_pending[c] && (offset >= flip_at[c])) begin
+          flip_pending[c] <= 1'b0;
+          invert[c] <= !invert[c];
+        end
+      end
+
       if (apply) begin
         delay <= delay_d;
-        invert <= invert_d;
         ev_deskew <= (delay_d != delay) || (invert_d != invert);
       end
     end
