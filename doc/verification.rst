@@ -44,6 +44,51 @@ Every test is compiled with ``--x-assign unique --x-initial unique`` and run wit
 run's seed. A different ``SEED`` gives a different initial state as well as different stimulus. A check that samples the
 first clock edge must not expect a reset value there, because nothing has been reset before that edge.
 
+Extrinsic monitor
+-----------------
+
+In ``rsc_tb_top`` a monitor (``dv/tb/rsc_tb_ext_mon.sv``) is bound into ``rsc_decoder`` and follows every DECODE job
+from its job port. It keeps a shadow of every ``E_i2o`` and ``E_o2i`` write and every decision word, saves them at the
+end of each half, and records the channel LLRs as the decoder reads them. When the job completes it compares every
+extrinsic of every half of every iteration, every decision, ``iters_used``, ``corrected_bits`` and the status with the
+reference model. A mismatch prints a FAIL line with the job, the half, the lane, the position, the expected and the
+seen value, so every top-level test that decodes checks the engines value by value.
+
+The expected trace comes from one of two places. A model case registers, for each job frame it checks, the trace that
+``dv/tb/rsc_tb_vectors.py`` writes beside the vectors, and the monitor then also compares the LLRs read with the
+model's channel values. For any other decode job (generated frames, throughput runs, preamble frames) the monitor
+writes the job's latched slot, both trellises and the LLRs read to ``monitor/job<n>`` in the test's folder and runs
+``dv/tb/rsc_tb_trace.py``, which decodes them with the model. These jobs check the decoder but not the receive path,
+which has its own tests. A job that ends with ABORTED, PARITY or BUS_ERR is compared up to its last completed outer
+half, and DESC_ERR and SYNC_LOST jobs start no decode.
+
+Closure tests
+-------------
+
+========================  =========================================================================================
+Test                      What it checks
+========================  =========================================================================================
+``top_loopback_<rate>``   An ENCODE job's modulator frame, checked against the testbench's encoder and the model's,
+                          is sent four times through the model's channel, with seeded noise on both inputs. Channel B
+                          repeats three symbols in the second copy, after lock, and is realigned at the next marker.
+                          A DECODE job on the third copy completes with status OK, bit-exact with the model's decode
+                          of the same symbols. One test per rate (1/2, 2/3, 3/4, 4/5)
+``top_axi_outstanding``   Read data and write responses are held for 250 cycles. An ENCODE job and a decode of a
+                          K = 4096 model frame must reach two read and two write bursts outstanding and never three,
+                          cover their buffers in address order on every pass, match the model, and write no completion
+                          while a data write response is due
+``top_abort_iters``       Aborts in the inner half of iteration 1, the outer half of iteration 1, the inner half of
+                          iteration 3 and the outer half of iteration 4, each checking ``iters_used`` as the
+                          Interface specification defines it for an aborted job
+``top_decode_gen``        Two model frames with noise, coded with the 4-state general inner code
+                          (1 + D^2)/(1 + D + D^2), decoded and compared value by value
+``top_loopback_gen``      The rate 1/2 loopback with the same inner code, at 10 dB per channel, where the model
+                          decodes it
+``top_throughput_*_gen``  The throughput runs (K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40,
+                          back-to-back jobs) with the same inner code, against 18 Mbit/s (large build) and 4.8 Mbit/s
+                          (small build)
+========================  =========================================================================================
+
 Fault injection
 ---------------
 
