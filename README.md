@@ -66,6 +66,7 @@ Figures measured in this tree, with the command that measured each. A target is 
 |---|---|---|---|
 | Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.97 Mbit/s (26,250 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
 | Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (99,994 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
+| Throughput with the 4-state general inner code, large and small build, same jobs | 18 and 4.8 Mbit/s | not met, the RTL does not yet decode general inner codes (known failures) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
 | Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | -0.006 dB (fixed point 2.023 dB, floating point 2.029 dB, about 0.02 dB statistical uncertainty) | `make model` |
 | Relock at the next marker after a slip of 1 to 7 symbols, at Eb/N0 = 2.02 dB | 99 % of trials | 100.00 % of 1,000 trials | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 195 in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
