@@ -85,3 +85,8 @@ Implementation and sign-off
      - General inner codes are not yet in the RTL. The tests run the 4-state code (1 + D^2)/(1 + D + D^2) of the
        reference model and pass once the decoder follows the Decoding algorithm, section First inner half of a general
        code.
+   * - ``top_table_commit`` fails and is a listed known failure.
+     - The test commits the accumulator with its output inverted as the inner table and decodes with it. That table
+       is neither a feedback nor a general code (Decoding algorithm, section Inner table classes), so the commit must
+       mark it invalid. The RTL does not classify inner tables yet, and the extrinsic monitor fails the job because the
+       model refuses the table. The test must also commit a valid table once the commit classifies them.
