@@ -365,10 +365,23 @@ module rsc_tb_ext_mon
                                             chan_conflicts));
     status = $system($sformatf("python3 dv/tb/rsc_tb_trace.py %s > %s/model.log 2>&1", folder, folder));
     if (status != 0) begin
-      fail($sformatf("model run for job %0d exited with %0d, see %s/model.log", serial, status, folder));
+      fail($sformatf("job %0d: the model run exited with %0d (%s), see %s/model.log", serial, status,
+                     last_line({folder, "/model.log"}), folder));
       return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // Last line of a log, for the failure message
+  function automatic string last_line(string path);
+    int fd;
+    string line;
+    string last = "";
+    fd = $fopen(path, "r");
+    if (fd == 0) return "no log";
+    while ($fgets(line, fd) != 0) if (line.len() > 1) last = line.substr(0, line.len() - 2);
+    $fclose(fd);
+    return last;
   endfunction
 
   function automatic void read_ints(string path, output int values[$]);
