@@ -50,8 +50,8 @@ task automatic test_loopback();
   end
   if ($value$plusargs("inner=%s", inner_name)) options = {" --inner ", inner_name};
   if ($value$plusargs("ebn0=%s", ebn0)) options = {options, " --ebn0 ", ebn0};
-  run_script($sformatf("python3 dv/tb/rsc_tb_loopback.py setup %s %s %0d %s%s", rate, build_name(), seed, out_dir,
-                       options));
+  run_script($sformatf(
+             "python3 dv/tb/rsc_tb_loopback.py setup %s %s %0d %s%s", rate, build_name(), seed, out_dir, options));
   if (errors != 0 || !read_case()) return;
 
   // Encode the model's source words
@@ -70,17 +70,18 @@ task automatic test_loopback();
   frames_before = sink.frames();
   post(job);
   reap(1);
-  encode_frame(slots[0], words, outer_rows, case_get("nu_outer"), inner_rows, case_get("nu_inner"),
-               {32'(case_get("marker_hi")), 32'(case_get("marker_lo"))}, frame);
+  encode_frame(slots[0], words, outer_rows, case_get("nu_outer"), inner_rows, case_get("nu_inner"), {
+               32'(case_get("marker_hi")), 32'(case_get("marker_lo"))}, frame);
   check_frame(frames_before, frame, 1'b0, "loopback encode");
   if (sink.frames() <= frames_before) return;
 
   // Hand the modulator stream to the model's channel
   fd = $fopen(case_path("mod_frame.txt"), "w");
-  for (int unsigned i = 0; i < sink.frame_length(frames_before); i++) $fdisplay(fd, "%0d", sink.frame_bit(frames_before, i));
+  for (int unsigned i = 0; i < sink.frame_length(frames_before); i++)
+    $fdisplay(fd, "%0d", sink.frame_bit(frames_before, i));
   $fclose(fd);
-  run_script($sformatf("python3 dv/tb/rsc_tb_loopback.py link %s %s %0d %s%s", rate, build_name(), seed, out_dir,
-                       options));
+  run_script($sformatf(
+             "python3 dv/tb/rsc_tb_loopback.py link %s %s %0d %s%s", rate, build_name(), seed, out_dir, options));
   if (errors != 0) return;
 
   // Decode the received frame as a model case, the rings kept
@@ -270,8 +271,9 @@ task automatic test_throughput_gen();
 
   // Tables from the model's code list
   void'($value$plusargs("inner=%s", inner_name));
-  run_script($sformatf("python3 dv/tb/rsc_tb_loopback.py setup 1_2 %s %0d %s --inner %s", build_name(), seed, out_dir,
-                       inner_name));
+  run_script($sformatf(
+             "python3 dv/tb/rsc_tb_loopback.py setup 1_2 %s %0d %s --inner %s", build_name(), seed, out_dir, inner_name
+             ));
   if (errors != 0 || !read_case()) return;
   read_hex_rows("outer.hex", outer_rows);
   read_hex_rows("inner.hex", inner_rows);

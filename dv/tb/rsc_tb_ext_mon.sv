@@ -11,18 +11,18 @@ module rsc_tb_ext_mon
     input logic rst_n,
 
     // Job port
-    input logic                  job_start,
-    input logic                  job_done,
-    input status_e               done_status,
-    input logic     [ITER_W-1:0] done_iters,
-    input logic     [      31:0] done_corrected,
-    input logic [AXI_ADDR_W-1:0] out_addr,
-    input slot_cfg_t             slot_cfg,
-    input logic     [   W_W-1:0] w,
-    input trellis_t              trellis_outer,
-    input trellis_t              trellis_inner,
-    input logic     [ITER_W-1:0] max_iter,
-    input logic     [       1:0] stop_mask,
+    input logic                       job_start,
+    input logic                       job_done,
+    input status_e                    done_status,
+    input logic      [    ITER_W-1:0] done_iters,
+    input logic      [          31:0] done_corrected,
+    input logic      [AXI_ADDR_W-1:0] out_addr,
+    input slot_cfg_t                  slot_cfg,
+    input logic      [       W_W-1:0] w,
+    input trellis_t                   trellis_outer,
+    input trellis_t                   trellis_inner,
+    input logic      [    ITER_W-1:0] max_iter,
+    input logic      [           1:0] stop_mask,
 
     // Half boundaries
     input logic inner_start,
@@ -31,25 +31,25 @@ module rsc_tb_ext_mon
     input logic pass_start,
 
     // Extrinsic and decision writes
-    input logic [S-1:0]                  i2o_req,
-    input logic [S-1:0]                  i2o_we,
-    input logic [S-1:0][     WORD_W-1:0] i2o_addr,
-    input logic [S-1:0][ EXT_PAIR_W-1:0] i2o_wdata,
-    input logic [S-1:0][ EXT_PAIR_W-1:0] i2o_wmask,
-    input logic [S-1:0]                  o2i_req,
-    input logic [S-1:0]                  o2i_we,
-    input logic [S-1:0][     WORD_W-1:0] o2i_addr,
-    input logic [S-1:0][ EXT_PAIR_W-1:0] o2i_wdata,
-    input logic [S-1:0][ EXT_PAIR_W-1:0] o2i_wmask,
-    input logic [S-1:0]                  dec_wr_req,
-    input logic [S-1:0][ DEC_ADDR_W-1:0] dec_wr_addr,
-    input logic [S-1:0][DEC_WORD_W-1:0]  dec_wr_data,
+    input logic [S-1:0]                 i2o_req,
+    input logic [S-1:0]                 i2o_we,
+    input logic [S-1:0][    WORD_W-1:0] i2o_addr,
+    input logic [S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
+    input logic [S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
+    input logic [S-1:0]                 o2i_req,
+    input logic [S-1:0]                 o2i_we,
+    input logic [S-1:0][    WORD_W-1:0] o2i_addr,
+    input logic [S-1:0][EXT_PAIR_W-1:0] o2i_wdata,
+    input logic [S-1:0][EXT_PAIR_W-1:0] o2i_wmask,
+    input logic [S-1:0]                 dec_wr_req,
+    input logic [S-1:0][DEC_ADDR_W-1:0] dec_wr_addr,
+    input logic [S-1:0][DEC_WORD_W-1:0] dec_wr_data,
 
     // Channel LLR reads
-    input logic             llr_rd_en,
-    input logic [W_W-1:0]   llr_rd_offset,
-    input logic             llr_rd_valid,
-    input llr_t [S-1:0]     llr_rd_llr
+    input logic           llr_rd_en,
+    input logic [W_W-1:0] llr_rd_offset,
+    input logic           llr_rd_valid,
+    input llr_t [  S-1:0] llr_rd_llr
 );
 
   localparam int unsigned DEC_WORDS = 1 << DEC_ADDR_W;
@@ -114,23 +114,23 @@ module rsc_tb_ext_mon
 
   // Register the model's trace of the decode job that writes to this address
   function automatic void expect_trace(longint unsigned address, string folder);
-    trace_of[address] = folder;
+    trace_of[address]   = folder;
     trace_used[address] = 1'b0;
   endfunction
 
   // Final count, called by the testbench's verdict
   function automatic int unsigned finish();
     foreach (trace_used[address])
-      if (!trace_used[address]) fail($sformatf("no decode ran for the trace in %s", trace_of[address]));
+    if (!trace_used[address]) fail($sformatf("no decode ran for the trace in %s", trace_of[address]));
     note($sformatf("%0d decode jobs and %0d halves compared with the model", jobs_checked, halves_checked));
     return errors;
   endfunction
 
   function automatic int unsigned info_length(slot_cfg_t cfg);
     case (cfg.crc_len)
-      CRC_16: return int'(cfg.k) - 16;
-      CRC_24: return int'(cfg.k) - 24;
-      CRC_32: return int'(cfg.k) - 32;
+      CRC_16:  return int'(cfg.k) - 16;
+      CRC_24:  return int'(cfg.k) - 24;
+      CRC_32:  return int'(cfg.k) - 32;
       default: return int'(cfg.k);
     endcase
   endfunction
@@ -162,7 +162,7 @@ module rsc_tb_ext_mon
         end
       end
       read_pending = llr_rd_en;
-      read_offset = llr_rd_offset;
+      read_offset  = llr_rd_offset;
 
       // Extrinsic and decision writes
       if (busy) begin
@@ -177,7 +177,7 @@ module rsc_tb_ext_mon
           end
           if (dec_wr_req[b]) begin
             shadow_dec[b][dec_wr_addr[b]] = dec_wr_data[b];
-            dec_seen[b][dec_wr_addr[b]] = 1'b1;
+            dec_seen[b][dec_wr_addr[b]]   = 1'b1;
           end
         end
       end
@@ -185,7 +185,7 @@ module rsc_tb_ext_mon
       // Half boundaries
       if (busy && inner_start) begin
         foreach (shadow_i2o[i]) shadow_i2o[i] = byte'(UNWRITTEN);
-        in_inner = 1'b1;
+        in_inner   = 1'b1;
         half_cycle = cycle;
       end
       if (busy && inner_done) begin
@@ -197,7 +197,7 @@ module rsc_tb_ext_mon
       if (busy && outer_start) begin
         foreach (shadow_o2i[i]) shadow_o2i[i] = byte'(UNWRITTEN);
         foreach (dec_seen[b]) dec_seen[b] = '{default: 1'b0};
-        in_outer = 1'b1;
+        in_outer   = 1'b1;
         half_cycle = cycle;
       end
       if (busy && pass_start) begin
@@ -244,7 +244,7 @@ module rsc_tb_ext_mon
       for (int word = 0; word < int'(DEC_WORDS); word++) begin
         hist_dec_seen[iteration][b*DEC_WORDS+word] = dec_seen[b][word];
         for (int bit_index = 0; bit_index < DEC_WORD_W; bit_index++)
-          hist_dec[iteration][(b*DEC_WORDS+word)*DEC_WORD_W+bit_index] = shadow_dec[b][word][bit_index];
+        hist_dec[iteration][(b*DEC_WORDS+word)*DEC_WORD_W+bit_index] = shadow_dec[b][word][bit_index];
       end
     end
   endfunction
@@ -288,12 +288,14 @@ module rsc_tb_ext_mon
       return;
     end
     model_iters = -1;
-    while ($fscanf(fd, "%s %d", key, value) == 2) begin
+    while ($fscanf(
+        fd, "%s %d", key, value
+    ) == 2) begin
       if (key == "iters") model_iters = value;
       else if (key == "status") model_status = value;
       else if (key == "corrected") model_corrected = value;
       else if (key == "n" && value != int'(job_n)) fail($sformatf("N is %0d, the model's %0d", job_n, value));
-      else if (key.substr(0, 8) == "own_step_") own_step[key.substr(9, key.len() - 1).atoi()] = value;
+      else if (key.substr(0, 8) == "own_step_") own_step[key.substr(9, key.len()-1).atoi()] = value;
     end
     $fclose(fd);
     if (model_iters < 0) begin
@@ -314,8 +316,8 @@ module rsc_tb_ext_mon
 
     // Count, status and corrected bits of a job that ran to its end
     if (!stopped_early) begin
-      if (int'(done_iters) != model_iters) fail($sformatf("job %0d: iters_used %0d, model %0d", serial, done_iters,
-                                                         model_iters));
+      if (int'(done_iters) != model_iters)
+        fail($sformatf("job %0d: iters_used %0d, model %0d", serial, done_iters, model_iters));
       if (int'(outer_halves) != model_iters)
         fail($sformatf("job %0d: %0d outer halves ran, model %0d", serial, outer_halves, model_iters));
       if (int'(done_status) != model_status)
@@ -324,8 +326,8 @@ module rsc_tb_ext_mon
         fail($sformatf("job %0d: corrected_bits %0d, model %0d", serial, done_corrected, model_corrected));
     end
     jobs_checked++;
-    note($sformatf("job %0d: %0d iterations compared, status %0d, iters_used %0d", serial, last, done_status,
-                   done_iters));
+    note($sformatf("job %0d: %0d iterations compared, status %0d, iters_used %0d", serial, last, done_status, done_iters
+         ));
   endtask
 
   // Write the job and the LLRs read, and run the model on them
@@ -361,12 +363,19 @@ module rsc_tb_ext_mon
     end
     $fclose(fd);
     if (unread != 0) fail($sformatf("job %0d: %0d channel LLRs never read", serial, unread));
-    if (chan_conflicts != 0) fail($sformatf("job %0d: %0d channel LLR reads differ from an earlier read", serial,
-                                            chan_conflicts));
+    if (chan_conflicts != 0)
+      fail($sformatf("job %0d: %0d channel LLR reads differ from an earlier read", serial, chan_conflicts));
     status = $system($sformatf("python3 dv/tb/rsc_tb_trace.py %s > %s/model.log 2>&1", folder, folder));
     if (status != 0) begin
-      fail($sformatf("job %0d: the model run exited with %0d (%s), see %s/model.log", serial, status,
-                     last_line({folder, "/model.log"}), folder));
+      fail($sformatf(
+           "job %0d: the model run exited with %0d (%s), see %s/model.log",
+           serial,
+           status,
+           last_line(
+               {folder, "/model.log"}
+           ),
+           folder
+           ));
       return 1'b0;
     end
     return 1'b1;
@@ -409,8 +418,14 @@ module rsc_tb_ext_mon
       if (chan_read[i] && int'(chan_seen[i]) != expected[i]) begin
         bad++;
         if (bad <= SHOWN)
-          fail($sformatf("job %0d channel LLR, lane %0d, position %0d: expected %0d, seen %0d", serial, i / job_w,
-                         i, expected[i], chan_seen[i]));
+          fail($sformatf(
+               "job %0d channel LLR, lane %0d, position %0d: expected %0d, seen %0d",
+               serial,
+               i / job_w,
+               i,
+               expected[i],
+               chan_seen[i]
+               ));
       end
     end
   endfunction
@@ -434,8 +449,17 @@ module rsc_tb_ext_mon
       if (seen != expected[i]) begin
         bad++;
         if (bad <= SHOWN)
-          fail($sformatf("job %0d %s, lane %0d, position %0d: expected %0d, seen %s", serial, half, i / job_w, i,
-                         expected[i], seen == UNWRITTEN ? "nothing" : $sformatf("%0d", seen)));
+          fail($sformatf(
+               "job %0d %s, lane %0d, position %0d: expected %0d, seen %s",
+               serial,
+               half,
+               i / job_w,
+               i,
+               expected[i],
+               seen == UNWRITTEN ? "nothing" : $sformatf(
+                   "%0d", seen
+               )
+               ));
       end
     end
     if (bad > SHOWN) fail($sformatf("job %0d %s: %0d extrinsics differ", serial, half, bad));
@@ -461,8 +485,17 @@ module rsc_tb_ext_mon
         if (seen != expected[i]) begin
           bad++;
           if (bad <= SHOWN)
-            fail($sformatf("job %0d decisions of iteration %0d, lane %0d, bit %0d: expected %0d, seen %s", serial,
-                           iteration, b, i, expected[i], seen < 0 ? "nothing" : $sformatf("%0d", seen)));
+            fail($sformatf(
+                 "job %0d decisions of iteration %0d, lane %0d, bit %0d: expected %0d, seen %s",
+                 serial,
+                 iteration,
+                 b,
+                 i,
+                 expected[i],
+                 seen < 0 ? "nothing" : $sformatf(
+                     "%0d", seen
+                 )
+                 ));
         end
       end
     end
