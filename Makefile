@@ -87,7 +87,7 @@ synth:
 
 # Place and route with the stock flow
 DESIGN ?= rsc_top
-DESIGN_PARAMS ?= S 2
+DESIGN_PARAMS ?= $(if $(filter rsc_top,$(DESIGN)),S 2)
 pnr:
 	@test -f $(FLOW_HOME)/Makefile || { echo "FAIL: no OpenROAD flow at $(FLOW_HOME)"; exit 1; }
 	@echo "pnr: $(DESIGN) ($(DESIGN_PARAMS)), work folder $(OUT)/pnr/$(DESIGN)"

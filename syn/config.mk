@@ -10,7 +10,8 @@ export VERILOG_TOP_PARAMS ?= S 2
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell grep -v '^\#' $(REPO_ROOT)/rtl/rsc_small.f))
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell grep -v '^\#' $(REPO_ROOT)/rtl/rsc_large.f)) \
+  $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME).sv)
 export SDC_FILE = $(REPO_ROOT)/syn/rsc.sdc
 
 # SRAM macros with ready views in the platform
@@ -47,11 +48,22 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
 # Floorplan and power
-# The IHP power ring needs a core of at least 100 um, so small units get a fixed die.
+# The IHP power ring needs a core of at least 100 um, so small units get a fixed square die
+# with the core 20 um inside it.
+DIE_SIDE_rsc_ingress_pnr = 200
+DIE_SIDE ?= $(DIE_SIDE_$(DESIGN_NAME))
+ifneq ($(DIE_SIDE),)
+export DIE_AREA = 0 0 $(DIE_SIDE) $(DIE_SIDE)
+export CORE_AREA = 20 20 $(shell expr $(DIE_SIDE) - 20) $(shell expr $(DIE_SIDE) - 20)
+else
 export CORE_UTILIZATION ?= 35
+endif
 export PLACE_DENSITY ?= 0.6
 export MACRO_PLACE_HALO ?= 40 40
 export PDN_TCL = $(REPO_ROOT)/syn/pdn.tcl
+
+# Slack of each corner and routed nets for the results table
+export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl
 
 # Decap cells break rule M1.b, so fill uses filler cells only
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
