@@ -70,11 +70,6 @@ Implementation and sign-off
    * - ``make coverage`` does not exist yet.
      - Every unit now runs at the top level, so line, branch and cover-point coverage of 90 % is due in CI. The
        target, its exclusions and the test plan's cover points have not been written.
-   * - Mutant m014 (``rsc_out_gearbox``, reset value of ``done``) survives. It is listed in
-       ``dv/mutants/known_survivors.tsv`` and does not fail ``make mutants``.
-     - The extra pulse in the first clock after reset is cleared by the controller before any outer half reads it,
-       so no test can observe it. The argument has not been proved with eqy, and the two waivers are taken by m013 and
-       m015.
    * - The AXI manager never had more than one read and one write burst outstanding in the top-level tests.
      - The memory model answers in order and the units issue at most one burst at a time in the cases run. The
        two-burst limit is checked by assertion only.

@@ -70,7 +70,7 @@ Figures measured in this tree, with the command that measured each. A target is 
 | Relock at the next marker after a slip of 1 to 7 symbols, at Eb/N0 = 2.02 dB | 99 % of trials | 100.00 % of 1,000 trials | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 195 in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
-| Mutants | 30 killed or proved equivalent, at most 2 waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor listed in the known issues | `make mutants` |
+| Mutants | 30 killed or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived (m014 killed by the gearbox reset check and rerun alone) | `make mutants`, `python3 dv/mutants/run_mutants.py --ids m014` |
 | Worst setup slack at the slow corner, 64 MHz | 0 ns or more | not measured, see known issues | `make synth` |
 | Routed design, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | not run, see known issues | `make pnr` |
 
