@@ -1,0 +1,167 @@
+#!/usr/bin/env python3
+"""Results table of the unit layouts."""
+
+import argparse
+import json
+import os
+import re
+import sys
+
+PLATFORM = "ihp-sg13g2"
+CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not os.path.exists(path):
+        raise ReportError(f"missing {path}")
+    with open(path, errors="replace") as handle:
+        return handle.read()
+
+
+def read_metric(path, key):
+    try:
+        metrics = json.loads(read_text(path))
+    except ValueError as error:
+        raise ReportError(f"cannot parse {path}: {error}") from error
+    if key not in metrics:
+        raise ReportError(f"no {key} in {path}")
+    return metrics[key]
+
+
+def synthesized_cells(path, unit):
+    """Cell count of the unit's top in the synthesis statistics."""
+    text = read_text(path)
+    section = text.split(f"=== {unit} ===", 1)
+    if len(section) < 2:
+        raise ReportError(f"no statistics of {unit} in {path}")
+    match = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", section[1], re.M)
+    if not match:
+        raise ReportError(f"no cell count in {path}")
+    return int(match.group(1))
+
+
+def final_checks(path):
+    """Worst slack of each corner and check, and the net counts, from syn/final_checks.tcl."""
+    slack = {}
+    nets = {}
+    current = None
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        line = line.strip()
+        header = re.fullmatch(r"corner (\w+) (setup|hold)", line)
+        if header:
+            current = (header.group(1), header.group(2))
+            slack.setdefault(current, None)
+            continue
+        count = re.fullmatch(r"(signal|unrouted) nets (\d+)", line)
+        if count:
+            nets[count.group(1)] = int(count.group(2))
+            continue
+        if line.endswith("(MET)") or line.endswith("(VIOLATED)"):
+            if current is None:
+                raise ReportError(f"{path}:{number}: slack line before any corner header")
+            try:
+                value = float(line.rsplit(None, 2)[-2])
+            except ValueError as error:
+                raise ReportError(f"{path}:{number}: cannot parse slack in '{line}'") from error
+            if slack[current] is None or value < slack[current]:
+                slack[current] = value
+            continue
+        if line and not re.fullmatch(r"(max|min)_delay/(setup|hold) group \S+|Required\s+Actual|"
+                                     r"Endpoint\s+Delay\s+Delay\s+Slack|-+", line):
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if slack.get((corner, check)) is None:
+                raise ReportError(f"no {check} slack at the {corner} corner in {path}")
+    for kind in ("signal", "unrouted"):
+        if kind not in nets:
+            raise ReportError(f"no {kind} net count in {path}")
+    return slack, nets
+
+
+def unit_row(out, unit):
+    work = os.path.join(out, "pnr", unit)
+    logs = os.path.join(work, "logs", PLATFORM, unit, "base")
+    reports = os.path.join(work, "reports", PLATFORM, unit, "base")
+    final = os.path.join(logs, "6_report.json")
+    row = {"unit": unit}
+    row["cells"] = synthesized_cells(os.path.join(reports, "synth_stat.txt"), unit)
+    row["macros"] = int(read_metric(final, "finish__design__instance__count__macros"))
+    row["area"] = float(read_metric(final, "finish__design__instance__area"))
+    row["die"] = float(read_metric(final, "finish__design__die__area"))
+    row["utilization"] = float(read_metric(final, "finish__design__instance__utilization"))
+    row["drc"] = int(read_metric(os.path.join(logs, "5_2_route.json"),
+                                 "detailedroute__route__drc_errors"))
+    row["slack"], nets = final_checks(os.path.join(reports, "6_final_checks.rpt"))
+    row["nets"] = nets["signal"]
+    row["unrouted"] = nets["unrouted"]
+    return row
+
+
+def misses(row):
+    found = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            if row["slack"][(corner, check)] < 0:
+                found.append(f"negative {check} slack at the {corner} corner")
+    if row["unrouted"]:
+        found.append(f"{row['unrouted']} unrouted nets")
+    if row["drc"]:
+        found.append(f"{row['drc']} router DRC violations")
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="build", help="OUT of the make pnr runs")
+    parser.add_argument("units", nargs="*", help="DESIGN names, default every work folder")
+    args = parser.parse_args()
+
+    units = args.units
+    if not units:
+        folder = os.path.join(args.out, "pnr")
+        units = sorted(name for name in os.listdir(folder)
+                       if os.path.isdir(os.path.join(folder, name))) if os.path.isdir(folder) else []
+    if not units:
+        print(f"FAIL: no layouts under {args.out}/pnr")
+        return 1
+
+    # Read every unit
+    rows = []
+    failed = []
+    for unit in units:
+        print(f"pnr_table: reading {unit}", file=sys.stderr)
+        try:
+            row = unit_row(args.out, unit)
+        except ReportError as error:
+            failed.append(f"{unit}: {error}")
+            continue
+        rows.append(row)
+        failed += [f"{unit}: {miss}" for miss in misses(row)]
+
+    # Results table
+    print("| unit | cells | macros | cell area (um^2) | die (mm^2) | utilisation | "
+          "setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | "
+          "routed nets | router DRC | measured by |")
+    print("|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|")
+    for row in rows:
+        slack = [f"{row['slack'][(corner, check)]:.3f}" for corner in CORNERS for check in CHECKS]
+        routed = row["nets"] - row["unrouted"]
+        print(f"| {row['unit']} | {row['cells']:,} | {row['macros']} | {row['area']:,.0f} | "
+              f"{row['die'] / 1e6:.3f} | {100 * row['utilization']:.0f} % | {' | '.join(slack)} | "
+              f"{routed:,} of {row['nets']:,} | {row['drc']} | `make pnr DESIGN={row['unit']}` |")
+
+    for line in failed:
+        print(f"FAIL: {line}")
+    print(f"{'FAIL' if failed else 'PASS'}: {len(rows)} of {len(units)} layouts read, "
+          f"{len(failed)} problems")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
