@@ -95,6 +95,56 @@ pnr:
 		WORK_HOME=$(abspath $(OUT))/pnr/$(DESIGN) DESIGN_NAME=$(DESIGN) \
 		VERILOG_TOP_PARAMS="$(DESIGN_PARAMS)"
 
+# Gate-level checks of the small build's netlist from make synth BUILD=small
+GATE_NETLIST ?= $(OUT)/synth/small/rsc_top.v
+GATE_TEST ?= desc_err
+GATE_OUT = $(OUT)/gate
+STDCELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+SRAM_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+GATE_MACROS = $(shell sed -n 's/^ *\(RM_IHPSG13_[A-Za-z0-9_]*\) .*/\1/p' $(GATE_NETLIST) 2>/dev/null | sort -u)
+.PHONY: gate gate-netlist gate-sim gate-reset
+
+gate: gate-sim gate-reset
+
+gate-netlist:
+	@test -f $(GATE_NETLIST) || { echo "FAIL: no netlist at $(GATE_NETLIST), run make synth BUILD=small"; exit 1; }
+	@mkdir -p $(GATE_OUT)
+	@echo "gate: netlist $(GATE_NETLIST), log $(GATE_OUT)/yosys.log"
+	GATE_TOP=rsc_top GATE_NETLIST=$(GATE_NETLIST) GATE_OUT=$(GATE_OUT) PLATFORM_DIR=$(PLATFORM_DIR) \
+		yosys -q -l $(GATE_OUT)/yosys.log -c syn/gate.tcl
+
+# Verilator on the netlist flattened with the cell functions, one top-level test
+gate-sim: gate-netlist
+	@echo "gate-sim: Verilator, test top_$(GATE_TEST) with S=2, log $(GATE_OUT)/sim/compile.log"
+	@mkdir -p $(GATE_OUT)/sim
+	verilator --binary --timing --assert -Wno-fatal -Wno-PINNOTFOUND -DRSC_GATE_LEVEL \
+		-j $(shell nproc) -Mdir $(GATE_OUT)/sim/obj --top-module rsc_tb_top -GS=$(S_small) \
+		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --output-split 5000 \
+		rtl/rsc_pkg.sv $(GATE_OUT)/rsc_top.v $(GATE_OUT)/rsc_top_cells_flat.v \
+		-f dv/models/models.f -f dv/tb/rsc_tb_top.f > $(GATE_OUT)/sim/compile.log 2>&1
+	@echo "gate-sim: running, log $(GATE_OUT)/sim/run.log"
+	$(GATE_OUT)/sim/obj/Vrsc_tb_top +seed=1 +out=$(GATE_OUT)/sim +test=$(GATE_TEST) \
+		> $(GATE_OUT)/sim/run.log 2>&1 || { tail -5 $(GATE_OUT)/sim/run.log; echo "FAIL: gate-sim"; exit 1; }
+	@! grep -E "FAIL|%Error|%Fatal" $(GATE_OUT)/sim/run.log || { echo "FAIL: gate-sim"; exit 1; }
+	@grep -q "^PASS" $(GATE_OUT)/sim/run.log || { echo "FAIL: gate-sim, no PASS line"; exit 1; }
+	@echo "PASS: gate-sim, top_$(GATE_TEST) on $(GATE_NETLIST)"
+
+# Icarus on the netlist with the PDK cell and SRAM models, every output known after reset
+gate-reset: gate-netlist
+	@test -d $(STDCELL_VERILOG) || { echo "FAIL: no IHP cell models at $(STDCELL_VERILOG)"; exit 1; }
+	@echo "gate-reset: Icarus from X, log $(GATE_OUT)/reset/run.log"
+	@mkdir -p $(GATE_OUT)/reset
+	iverilog -g2012 -gno-specify -DFUNCTIONAL -o $(GATE_OUT)/reset/tb.vvp -s rsc_gate_reset_tb \
+		$(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v \
+		$(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+		$(addprefix $(SRAM_VERILOG)/,$(addsuffix .v,$(GATE_MACROS))) \
+		$(GATE_OUT)/rsc_top_cells.v $(GATE_OUT)/rsc_top.v dv/gate/rsc_gate_reset_tb.sv \
+		> $(GATE_OUT)/reset/compile.log 2>&1 || { tail -5 $(GATE_OUT)/reset/compile.log; exit 1; }
+	vvp -n $(GATE_OUT)/reset/tb.vvp > $(GATE_OUT)/reset/run.log 2>&1
+	@cat $(GATE_OUT)/reset/run.log
+	@! grep -q "FAIL" $(GATE_OUT)/reset/run.log || { echo "FAIL: gate-reset"; exit 1; }
+	@grep -q "^PASS" $(GATE_OUT)/reset/run.log || { echo "FAIL: gate-reset, no PASS line"; exit 1; }
+
 # Formal proofs
 include dv/formal/formal.mk
 

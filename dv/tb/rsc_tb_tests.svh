@@ -955,6 +955,8 @@ longint unsigned data_write_cycle[int unsigned];
 int unsigned data_write_count[int unsigned];
 
 // Flip from one generate branch per bank, because a path into a generate block needs a constant index
+// The gate-level netlist has no RAM hierarchy, so the parity tests do not run on it.
+`ifndef RSC_GATE_LEVEL
 for (genvar t = 0; t < S; t++) begin : g_flip
   always @(flip_now) begin
     if (flip_bank == t) begin
@@ -968,6 +970,7 @@ for (genvar t = 0; t < S; t++) begin : g_flip
     end
   end
 end
+`endif
 
 task automatic flip_stored_bit(mem_id_e memory, int unsigned buffer, int unsigned bank, int unsigned word,
                                int unsigned position);
