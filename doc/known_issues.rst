@@ -94,8 +94,3 @@ Implementation and sign-off
        formal and mutants. The counters add 6 % (``sync_slip``) to 55 % (``dp_k8192_r12``) to the simulation CPU
        time on the small build, so coverage is collected only with ``COVERAGE=1``, which CI gives. The suite is not
        run twice.
-   * - Mutant m014 (``rsc_out_gearbox``, reset value of ``done``) survives. It is listed in
-       ``dv/mutants/known_survivors.tsv`` and does not fail ``make mutants``.
-     - The extra pulse in the first clock after reset is cleared by the controller before any outer half reads it,
-       so no test can observe it. The argument has not been proved with eqy, and the two waivers are taken by m013 and
-       m015.

@@ -102,7 +102,7 @@ Figures measured in this tree, with the command that measured each. A target is 
 | Relock at the next marker after a slip of 1 to 7 symbols, at Eb/N0 = 2.02 dB | 99 % of trials | 100.00 % of 1,000 trials | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 195 in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
-| Mutants | 30 killed or proved equivalent, at most 2 waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor listed in the known issues | `make mutants` |
+| Mutants | 30 killed or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived (m014 killed by the gearbox reset check and rerun alone) | `make mutants`, `python3 dv/mutants/run_mutants.py --ids m014` |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.075 ns, large build not measured, see known issues | `make synth BUILD=small` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 474,865 cells (6.77 mm^2) and 22 macros (2.93 mm^2), large build 1,648,494 cells (22.51 mm^2) and 50 macros (3.02 mm^2) | `make synth BUILD=small`, synthesis step of `make synth BUILD=large` |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,031 of 3,070), 97.9 % of branches (1,630 of 1,665); small 98.7 % and 97.8 % (3,029 and 1,629); 80 of 80 cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
