@@ -21,8 +21,10 @@ write_verilog -noattr -selected $out/$cells.v
 
 # List the ports alone, because the JSON of the whole netlist is too large to parse in Tcl
 delete $cells/c:*
-opt_clean -purge
-write_json $out/${cells}_ports.json
+opt_clean -purge $cells
+select $cells
+write_json -selected $out/${cells}_ports.json
+select -clear
 
 # Write a wrapper with the vector ports of the design
 # Synthesis may split buses into one port per bit, which the testbenches cannot connect by name.

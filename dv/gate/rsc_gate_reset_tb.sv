@@ -140,9 +140,12 @@ module rsc_gate_reset_tb;
   integer unknown;
 
   task automatic check_output(input string name, input logic [63:0] value, input int width);
-    if ($isunknown(value[width-1:0])) begin
-      $display("FAIL: %s is %b after reset", name, value[width-1:0]);
-      unknown = unknown + 1;
+    for (int position = 0; position < width; position++) begin
+      if (value[position] !== 1'b0 && value[position] !== 1'b1) begin
+        $display("FAIL: bit %0d of %s is %b after reset", position, name, value[position]);
+        unknown = unknown + 1;
+        break;
+      end
     end
   endtask
 
