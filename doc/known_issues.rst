@@ -62,8 +62,25 @@ Implementation and sign-off
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every user of ``rsc_ram`` must register the read data before further logic. This was not checked unit by unit
        and needs the timing run above.
-   * - ``make pnr`` has run only on a RAM block.
-     - The design is about 134,000 cells per SISO engine and must be laid out unit by unit. No unit layout has run.
+   * - No unit layout has finished ``make pnr``. Every unit of the large build has a layout top in ``syn/units/``.
+     - The frame synchronizer (``rsc_frame_sync_pnr``, 23,295 cells after synthesis) was started first on a shared
+       machine and was still in detailed routing. The ingress, AXI manager, encoder, output packer, job engine,
+       register file and LLR store have not been run. The SISO engine with its sub-units, the QPP generator and the
+       iteration controller with its memories are laid out after their RTL changes for area and for the inner-code
+       schedule land.
+   * - The job engine and the register file have 17,394 and 11,149 port bits at their layout tops.
+     - Both carry the slot configuration of all four slots (about 2,500 bits of derived values each). With the flow's
+       default pin spacing of two tracks on one layer per edge, the job engine needs a die side of about 3.9 mm and
+       the register file about 2.5 mm, so their die must be set by the pin count rather than by the cell area.
+   * - The modulator stream's ``m_mod_tdata``, ``m_mod_tlast`` and ``m_mod_tuser`` are X after reset in the
+       gate-level netlist (``make gate-reset``). Every other output port of ``rsc_top`` is known.
+     - They are driven straight from the head entry of the output FIFO of ``rsc_enc_inner``, whose storage has no
+       reset. ``m_mod_tvalid`` is low, so a sink that follows the AXI4-Stream rules ignores them, but the requirement
+       asks for every control output known. The reset check ran on a small-build netlist synthesized with
+       hierarchy.
+   * - ``make gate-sim`` has not been run to the end.
+     - Flattening the small build's netlist (about 380,000 cells) with the cell functions of the Liberty view wrote
+       460 MB of Verilog, and Verilator was not started on it.
    * - CI takes about 25 minutes on an 8-core machine (``bash .ci/run``), against an aim of ten.
      - The two builds' tests already run side by side and compile unoptimised. Most of the time goes to compiling the
        large build's testbenches and to the mutants, each of which compiles a copy of the design.

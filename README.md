@@ -35,12 +35,16 @@ You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with Nu
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make model` | floating-point and fixed-point curves of the reference model |
 | `make synth BUILD=large` | synthesis to IHP SG13G2 cells and timing at the slow corner |
-| `make pnr DESIGN=rsc_ram DESIGN_PARAMS="DEPTH 2049 WIDTH 6"` | place and route of one unit with the OpenROAD flow |
+| `make pnr DESIGN=rsc_frame_sync_pnr` | place and route of one unit with the OpenROAD flow |
+| `python3 scripts/pnr_table.py --out build` | the results table of every unit laid out under `build/pnr` |
+| `make gate` | `make gate-sim` and `make gate-reset` on the netlist of `make synth BUILD=small` |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which is lint, test on both builds, elab, formal and mutants |
 
-The full design is far past 40,000 cells (about 134,000 cells per SISO engine), so `make pnr` lays it out one unit at a time from the one config in `syn/config.mk` and the one SDC in `syn/rsc.sdc`, with `DESIGN` naming the unit and `DESIGN_PARAMS` its parameters. Only a RAM block has been laid out so far.
+The full design is far past 40,000 cells (about 134,000 cells per SISO engine), so `make pnr` lays it out one unit at a time from the one config in `syn/config.mk` and the one SDC in `syn/rsc.sdc`. `DESIGN` names the unit's layout top in `syn/units/`, such as `rsc_frame_sync_pnr`. Each layout top has flat ports, because the flow's frontend refuses interface ports at the top, and it sets the large build's parameters (S = 8). `DESIGN_PARAMS` overrides them, and a unit with flat ports of its own (such as `rsc_ram`) can be named directly. The SISO engine is past 40,000 cells, so it will be laid out by its sub-units (`rsc_metric_manager`, `rsc_htu`, `rsc_rtu` and `rsc_output_calc`). At the end of each run `syn/final_checks.tcl` writes the worst setup and hold slack of each corner and the routed net count to `reports/.../6_final_checks.rpt`, which `scripts/pnr_table.py` reads with the flow's own reports. The table fails on a missing report or an unparsed line and on any negative slack, unrouted net or router DRC violation.
+
+`make gate-sim` runs the top-level test `top_desc_err` (`GATE_TEST=desc_err`, the test's `+test` value) in Verilator on the netlist of `make synth BUILD=small`, flattened with the cell functions of the Liberty view. `make gate-reset` starts the same netlist from X in Icarus with the IHP cell and SRAM models and fails when any output port of `rsc_top` is X or Z in the 32 clocks after reset. Both take the netlist from `GATE_NETLIST`, by default `$(OUT)/synth/small/rsc_top.v`. The parity tests cannot run on the netlist, which has no RAM hierarchy to flip a bit in.
 
 Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run logs in `build/<BUILD>/<test>/`.
 
@@ -72,7 +76,9 @@ Figures measured in this tree, with the command that measured each. A target is 
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
 | Mutants | 30 killed or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived (m014 killed by the gearbox reset check and rerun alone) | `make mutants`, `python3 dv/mutants/run_mutants.py --ids m014` |
 | Worst setup slack at the slow corner, 64 MHz | 0 ns or more | not measured, see known issues | `make synth` |
-| Routed design, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | not run, see known issues | `make pnr` |
+| Routed units, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | no unit finished, see known issues | `make pnr DESIGN=<unit>_pnr`, `python3 scripts/pnr_table.py` |
+| Gate-level netlist of the small build, one top-level test | passes | not run, see known issues | `make gate-sim` |
+| Gate-level netlist of the small build from X, output ports known after reset | every port | 29 of 32 ports, see known issues | `make gate-reset` |
 
 ## Known issues
 
