@@ -76,9 +76,6 @@ Implementation and sign-off
      - Every macro read path of the small build meets timing before placement. The closest is the LLR store read
        into the inner scheduler, with 4.075 ns of slack (``make synth BUILD=small``). The margin left for wires is
        checked only after placement.
-   * - ``make pnr`` has run only on a RAM block.
-     - ``make synth BUILD=large`` counts 168,268 cells per SISO engine and 1,648,494 in all, so the design must be
-       laid out unit by unit. No unit layout has run.
    * - The decision memory of the large build is built from flops (141,619 cells, 3.13 mm^2).
      - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit macro threshold of ``rsc_ram``. Two
        64x64 macros per bank would take about half the area. The small build already uses macros.
@@ -94,3 +91,33 @@ Implementation and sign-off
        formal and mutants. The counters add 6 % (``sync_slip``) to 55 % (``dp_k8192_r12``) to the simulation CPU
        time on the small build, so coverage is collected only with ``COVERAGE=1``, which CI gives. The suite is not
        run twice.
+   * - No unit layout has finished ``make pnr``. Every unit of the large build has a layout top in ``syn/units/``.
+     - The frame synchronizer (``rsc_frame_sync_pnr``, 23,295 cells after synthesis) was started first on a shared
+       machine and was still in detailed routing. The ingress, AXI manager, encoder, output packer, job engine,
+       register file and LLR store have not been run. The SISO engine with its sub-units, the QPP generator and the
+       iteration controller with its memories are laid out after their RTL changes for area and for the inner-code
+       schedule land.
+   * - The job engine and the register file have 17,394 and 11,149 port bits at their layout tops.
+     - Both carry the slot configuration of all four slots (about 2,500 bits of derived values each). With the flow's
+       default pin spacing of two tracks on one layer per edge, the job engine needs a die side of about 3.9 mm and
+       the register file about 2.5 mm, so their die must be set by the pin count rather than by the cell area.
+   * - The modulator stream's ``m_mod_tdata``, ``m_mod_tlast`` and ``m_mod_tuser`` are X after reset in the
+       gate-level netlist (``make gate-reset``). Every other output port of ``rsc_top`` is known.
+     - They are driven straight from the head entry of the output FIFO of ``rsc_enc_inner``, whose storage has no
+       reset. ``m_mod_tvalid`` is low, so a sink that follows the AXI4-Stream rules ignores them, but the requirement
+       asks for every control output known. The reset check ran on a small-build netlist synthesized with
+       hierarchy.
+   * - ``make gate-sim`` has not been run to the end.
+     - Flattening the small build's netlist (about 380,000 cells) with the cell functions of the Liberty view wrote
+       460 MB of Verilog, and Verilator was not started on it.
+   * - CI takes about 25 minutes on an 8-core machine (``bash .ci/run``), against an aim of ten.
+     - The two builds' tests already run side by side and compile unoptimised. Most of the time goes to compiling the
+       large build's testbenches and to the mutants, each of which compiles a copy of the design.
+   * - ``make coverage`` does not exist yet.
+     - Every unit now runs at the top level, so line, branch and cover-point coverage of 90 % is due in CI. The
+       target, its exclusions and the test plan's cover points have not been written.
+   * - The AXI manager never had more than one read and one write burst outstanding in the top-level tests.
+     - The memory model answers in order and the units issue at most one burst at a time in the cases run. The
+       two-burst limit is checked by assertion only.
+   * - A job aborted during a decode reports ``iters_used`` of 0.
+     - The Interface specification does not define ``iters_used`` for an aborted job, and no test checks it.
