@@ -145,9 +145,9 @@ module rsc_enc_inner
   // Issue one beat when the buffer has room for everything in flight
   assign head = fifo[rd_ptr];
   assign m_mod_tvalid = (level != '0);
-  assign m_mod_tdata = head.data;
-  assign m_mod_tlast = head.last;
-  assign m_mod_tuser = head.user;
+  assign m_mod_tdata = m_mod_tvalid ? head.data : '0;
+  assign m_mod_tlast = m_mod_tvalid && head.last;
+  assign m_mod_tuser = m_mod_tvalid ? head.user : '0;
   assign pop = m_mod_tvalid && m_mod_tready;
   assign held = m_mod_tvalid && !m_mod_tready;
 
