@@ -14,10 +14,6 @@ Restrictions of the code family
 
    * - Issue
      - Reason and status
-   * - The inner code must be a feedback-only code ``1/g(D)``. The requirement allows any rate-1 recursive code.
-     - The Decoding algorithm document and the reference model define the schedule of a general inner code (section
-       First inner half of a general code), and the model decodes such codes without noise on both schedules. The
-       RTL does not implement that schedule or the inner table classes yet.
    * - A general inner code reaches BER 1e-4 late. With (1 + D^2)/(1 + D + D^2) at K = 2,048 and rate 1/2 the large
        build's schedule needs 14.17 dB in fixed point, 0.57 dB more than the whole-frame decode, and the fixed-point
        loss is 0.53 dB against the specification's 0.1 dB (README, results).
@@ -25,7 +21,10 @@ Restrictions of the code family
        decode has no waterfall even on one engine. On the segment schedule a channel error before a segment boundary
        makes the chained boundary state wrong, and the corrected extrinsics of every later segment are then wrong on
        about half of their bits at full reliability. The fixed-point decode loses frames that the floating-point
-       decode recovers (one of 672 at 14.0 dB). Each figure rests on 0 to 4 frame errors per point near 1e-4.
+       decode recovers (one of 672 at 14.0 dB). Each figure rests on 0 to 4 frame errors per point near 1e-4. One
+       change of the schedule was tried in the model only: capping the corrected extrinsics of each segment at the
+       path-metric margin of the boundary states before it halved the fixed-point bit errors at 12.5 dB on 144
+       frames and changed little at 13.0 dB. It is not specified or built.
    * - At K = 8,192 and rate 1/2, N = 16,392 = 2^3 x 3 x 683 admits only ``f2`` of 4,098, 8,196 or 12,294, so the
        quadratic permutation is nearly linear.
      - The interleaver is weak at this size and costs coding gain. The reference model left 54 bit errors in one
