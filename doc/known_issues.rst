@@ -63,7 +63,7 @@ Implementation and sign-off
      - Reason and status
    * - Timing is known only before placement.
      - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. The
-       small build meets 64 MHz with 4.075 ns of setup slack, so no path was fixed in the RTL. Wire delay, the reset
+       small build meets 64 MHz with 4.040 ns of setup slack, so no path was fixed in the RTL. Wire delay, the reset
        net and hold are checked only by ``make pnr``, which has not run on these units.
    * - The large build has no timing figure.
      - Its synthesis completes (``make synth BUILD=large``), but OpenROAD was stopped by the machine running out of
@@ -73,50 +73,27 @@ Implementation and sign-off
        unit or on a machine with more free memory.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every macro read path of the small build meets timing before placement. The closest is the LLR store read
-       into the inner scheduler, with 4.075 ns of slack (``make synth BUILD=small``). The margin left for wires is
+       into the inner scheduler, with 4.040 ns of slack (``make synth BUILD=small``). The margin left for wires is
        checked only after placement.
    * - The decision memory of the large build is built from flops (141,619 cells, 3.13 mm^2).
      - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit macro threshold of ``rsc_ram``. Two
        64x64 macros per bank would take about half the area. The small build already uses macros.
-   * - The register file takes 61,359 cells (1.37 mm^2), most of them flops.
+   * - The register file takes 69,450 cells (1.33 mm^2) in the small build, most of them flops.
      - Each of the four slots keeps its derived values, 2,048 of which are the CRC column matrix. The job engine
        latches one more copy for the running job.
-   * - CI with coverage has not been timed as a whole. Without coverage it took about 25 minutes on an 8-core
-       machine (``bash .ci/run``), against an aim of half an hour.
-     - The test step with coverage (``make test BUILD=small|large PARALLEL=2 COVERAGE=1``) was run in parts on a
-       shared 8-core machine that other jobs kept at a load of about 20. It took about 42 minutes for the small build
-       and 48 minutes for the large build, with about 36 and 48 minutes of CPU time. From that CPU time the test step
-       of both builds is estimated at about 45 minutes on an unshared 2-core machine, before lint, coverage, elab,
-       formal and mutants. The counters add 6 % (``sync_slip``) to 55 % (``dp_k8192_r12``) to the simulation CPU
-       time on the small build, so coverage is collected only with ``COVERAGE=1``, which CI gives. The suite is not
-       run twice.
+   * - CI takes 39 min 53 s on an 8-core machine (``bash .ci/run``), against an aim of half an hour.
+     - The run used about 152 minutes of CPU time, so it is estimated at about 80 minutes on a 2-core machine. The
+       test step with coverage takes most of it, because the large build's top-level testbench compiles for about ten
+       minutes with the coverage counters and the decoder tests run about half as fast with them. The mutants take
+       most of the rest, each compiling a copy of the design. The suite is run once, with coverage.
    * - No unit layout has finished ``make pnr``. Every unit of the large build has a layout top in ``syn/units/``.
      - The frame synchronizer (``rsc_frame_sync_pnr``, 23,295 cells after synthesis) was started first on a shared
        machine and was still in detailed routing. The ingress, AXI manager, encoder, output packer, job engine,
-       register file and LLR store have not been run. The SISO engine with its sub-units, the QPP generator and the
-       iteration controller with its memories are laid out after their RTL changes for area and for the inner-code
-       schedule land.
+       register file, LLR store, SISO engine sub-units, QPP generator and iteration controller have not been run.
    * - The job engine and the register file have 17,394 and 11,149 port bits at their layout tops.
      - Both carry the slot configuration of all four slots (about 2,500 bits of derived values each). With the flow's
        default pin spacing of two tracks on one layer per edge, the job engine needs a die side of about 3.9 mm and
        the register file about 2.5 mm, so their die must be set by the pin count rather than by the cell area.
-   * - The modulator stream's ``m_mod_tdata``, ``m_mod_tlast`` and ``m_mod_tuser`` are X after reset in the
-       gate-level netlist (``make gate-reset``). Every other output port of ``rsc_top`` is known.
-     - They are driven straight from the head entry of the output FIFO of ``rsc_enc_inner``, whose storage has no
-       reset. ``m_mod_tvalid`` is low, so a sink that follows the AXI4-Stream rules ignores them, but the requirement
-       asks for every control output known. The reset check ran on a small-build netlist synthesized with
-       hierarchy.
    * - ``make gate-sim`` has not been run to the end.
      - Flattening the small build's netlist (about 380,000 cells) with the cell functions of the Liberty view wrote
        460 MB of Verilog, and Verilator was not started on it.
-   * - CI takes about 25 minutes on an 8-core machine (``bash .ci/run``), against an aim of ten.
-     - The two builds' tests already run side by side and compile unoptimised. Most of the time goes to compiling the
-       large build's testbenches and to the mutants, each of which compiles a copy of the design.
-   * - ``make coverage`` does not exist yet.
-     - Every unit now runs at the top level, so line, branch and cover-point coverage of 90 % is due in CI. The
-       target, its exclusions and the test plan's cover points have not been written.
-   * - The AXI manager never had more than one read and one write burst outstanding in the top-level tests.
-     - The memory model answers in order and the units issue at most one burst at a time in the cases run. The
-       two-burst limit is checked by assertion only.
-   * - A job aborted during a decode reports ``iters_used`` of 0.
-     - The Interface specification does not define ``iters_used`` for an aborted job, and no test checks it.

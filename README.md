@@ -52,26 +52,26 @@ Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run l
 
 ## Synthesis and timing
 
-`make synth` keeps the hierarchy, so that each unit gets its own figure and the large build fits in memory. The slang frontend gives every instance its own module, and `syn/merge_modules.py` merges the modules whose bodies are the same, so the eight SISO engines of the large build are mapped once. ABC maps each module with the flow's speed script up to its mapping step. The script's own buffering and sizing are left out, because they work from a wire-load guess and cannot see a net that crosses a module boundary. OpenROAD then buffers the high-fanout nets of the netlist without placement (`repair_design -pre_placement`), which changes no logic, and times it at the slow corner (1.08 V, 125 C) against `syn/rsc.sdc` with its 0.25 ns uncertainty. The reset is false-pathed until placement, where the flow buffers it. Wire delay is not counted, so the slack is an upper bound for the layout. The buffering adds about 76,000 buffers to the small build, which the cell counts below leave out. On the large build the timing step has not finished, because OpenROAD needs more than the 6.5 GB it had when the shared machine ran out of memory (see the known issues).
+`make synth` keeps the hierarchy, so that each unit gets its own figure and the large build fits in memory. The slang frontend gives every instance its own module, and `syn/merge_modules.py` merges the modules whose bodies are the same, so the eight SISO engines of the large build are mapped once. ABC maps each module with the flow's speed script up to its mapping step. The script's own buffering and sizing are left out, because they work from a wire-load guess and cannot see a net that crosses a module boundary. OpenROAD then buffers the high-fanout nets of the netlist without placement (`repair_design -pre_placement`), which changes no logic, and times it at the slow corner (1.08 V, 125 C) against `syn/rsc.sdc` with its 0.25 ns uncertainty. The reset is false-pathed until placement, where the flow buffers it. Wire delay is not counted, so the slack is an upper bound for the layout. The buffering adds buffers that the cell counts below leave out. On the large build the timing step has not finished, because OpenROAD needs more than the 6.5 GB it had when the shared machine ran out of memory (see the known issues).
 
 `scripts/synth_report.py` writes the summary to `build/synth/<BUILD>/summary.rpt` and fails the target on a missing, cut or unreadable report. It lists the cells and area of each unit, the macros, the worst setup slack of each path group, the ten worst paths and the worst setup slack into each unit. The worst path into each unit is in `unit_paths.rpt` next to it.
 
-Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. Yosys needs about 1.1 GB for either build and about 30 minutes for the large one.
+Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. The small build's column is from the RTL of this tree, with 4.040 ns of worst setup slack. The large build's column was synthesized before the SISO engine's predecessor selects and reliability bound were simplified, which took one engine from 167,071 to 128,915 cells in the small build. Yosys needs about 1.1 GB for either build and about 30 minutes for the large one.
 
 | unit | small build cells | small build area (mm^2) | large build cells | large build area (mm^2) |
 |---|---|---|---|---|
-| SISO engine, one of S | 167,071 | 2.04 | 168,268 | 2.04 |
-| metric manager | 7,560 | 0.09 | 7,551 | 0.10 |
-| hard decision traceback | 12,108 | 0.18 | 12,085 | 0.18 |
-| reliability update | 142,992 | 1.65 | 144,221 | 1.66 |
+| SISO engine, one of S | 128,915 | 1.73 | 168,268 | 2.04 |
+| metric manager | 7,361 | 0.09 | 7,551 | 0.10 |
+| hard decision traceback | 9,222 | 0.16 | 12,085 | 0.18 |
+| reliability update | 107,921 | 1.37 | 144,221 | 1.66 |
 | output calculation | 1,733 | 0.02 | 1,733 | 0.02 |
-| decoder, all engines | 356,298 | 4.41 | 1,528,326 | 20.12 |
-| receive path | 25,315 | 0.40 | 26,139 | 0.41 |
-| job engine | 18,175 | 0.37 | 18,160 | 0.37 |
+| decoder, all engines | 282,174 | 3.83 | 1,528,326 | 20.12 |
+| receive path | 25,592 | 0.40 | 26,139 | 0.41 |
+| job engine | 18,130 | 0.37 | 18,160 | 0.37 |
 | AXI manager | 1,998 | 0.04 | 1,998 | 0.04 |
-| register file | 60,472 | 1.35 | 61,359 | 1.37 |
-| encoder | 12,607 | 0.20 | 12,512 | 0.20 |
-| whole design | 474,865 | 6.77 | 1,648,494 | 22.51 |
+| register file | 69,450 | 1.33 | 61,359 | 1.37 |
+| encoder | 12,589 | 0.20 | 12,512 | 0.20 |
+| whole design | 409,933 | 6.17 | 1,648,494 | 22.51 |
 | SRAM macros | 22 | 2.93 | 50 | 3.02 |
 
 In the large build each decision memory bank holds 33 words of 65 bits, under the macro threshold of `rsc_ram`, so the 16 banks are flops and take 141,619 cells of the decoder.
@@ -98,7 +98,7 @@ Figures measured in this tree, with the command that measured each. A target is 
 |---|---|---|---|
 | Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.97 Mbit/s (26,250 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
 | Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (99,994 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
-| Throughput with the 4-state general inner code, large and small build, same jobs | 18 and 4.8 Mbit/s | not met, the RTL does not yet decode general inner codes (known failures) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
+| Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 18.52 Mbit/s large (28,311 cycles per job), 4.85 Mbit/s small (108,196 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
 | Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | -0.006 dB (fixed point 2.023 dB, floating point 2.029 dB, about 0.02 dB statistical uncertainty) | `make model` |
 | BER 1e-4 reached, K = 2,048, rate 1/2, inner code (1 + D^2)/(1 + D + D^2), large build, fixed point | reaches 1e-4 | at 14.17 dB (points near 1e-4 hold 0 to 4 frame errors in 576 to 672 frames) | `make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5,14 --max-bits 1.2e6"`, then `--points 14.5 --max-bits 1.1e6 --include` with the first run's `curves.txt` |
 | Fixed-point loss at a BER of 1e-4, same code | 0.1 dB | 0.53 dB (fixed point 14.17 dB, floating point 13.63 dB), missed | same runs |
@@ -106,14 +106,14 @@ Figures measured in this tree, with the command that measured each. A target is 
 | Relock at the next marker after a slip of 1 to 7 symbols, at Eb/N0 = 2.02 dB | 99 % of trials | 100.00 % of 1,000 trials | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 195 in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
-| Mutants | 30 killed or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived (m014 killed by the gearbox reset check and rerun alone) | `make mutants`, `python3 dv/mutants/run_mutants.py --ids m014` |
-| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.075 ns, large build not measured, see known issues | `make synth BUILD=small` |
-| Area, standard cells before buffering and SRAM macros | none set | small build 474,865 cells (6.77 mm^2) and 22 macros (2.93 mm^2), large build 1,648,494 cells (22.51 mm^2) and 50 macros (3.02 mm^2) | `make synth BUILD=small`, synthesis step of `make synth BUILD=large` |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,031 of 3,070), 97.9 % of branches (1,630 of 1,665); small 98.7 % and 97.8 % (3,029 and 1,629); 80 of 80 cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
-| Test step of CI with coverage, both builds | CI within half an hour on 8 cores | about 42 minutes (small) and 48 minutes (large) on a shared, loaded machine; about 45 minutes for both on 2 cores, an estimate from the CPU time, see known issues | `make test BUILD=small PARALLEL=2 COVERAGE=1`, `make test BUILD=large PARALLEL=2 COVERAGE=1` |
+| Mutants | 30 killed or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
+| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.040 ns, large build not measured, see known issues | `make synth BUILD=small` |
+| Area, standard cells before buffering and SRAM macros | none set | small build 409,933 cells (6.17 mm^2) and 22 macros (2.93 mm^2); large build 1,648,494 cells (22.51 mm^2) and 50 macros (3.02 mm^2) before the SISO engine reduction | `make synth BUILD=small`, synthesis step of `make synth BUILD=large` |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.9 % of lines (3,270 of 3,307), 98.2 % of branches (1,783 of 1,816); small 98.8 % and 98.1 % (3,268 and 1,782); every listed cover point hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
+| CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | 30 minutes on 8 cores | 39 min 53 s on this 8-core machine; about two and a half hours of CPU time, so about 80 minutes on 2 cores (an estimate from the CPU time) | `bash .ci/run` |
 | Routed units, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | no unit finished, see known issues | `make pnr DESIGN=<unit>_pnr`, `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, one top-level test | passes | not run, see known issues | `make gate-sim` |
-| Gate-level netlist of the small build from X, output ports known after reset | every port | 29 of 32 ports, see known issues | `make gate-reset` |
+| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
 ## Known issues
 
