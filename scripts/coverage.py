@@ -9,7 +9,7 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import BUILD_SIZES, read_registry  # noqa: E402
+from run_tests import BUILD_SIZES, read_known_failures, read_registry  # noqa: E402
 
 EXCLUSIONS = "dv/coverage/exclusions.tsv"
 COVER_POINTS = "dv/coverage/cover_points.tsv"
@@ -139,12 +139,15 @@ def measure(build, out, tests, exclusions, planned, minimum, say):
         os.remove(log)
 
     # Find one coverage file per registered test
+    known_failures = read_known_failures()
     chosen = sorted(name for name, test in tests.items() if build in test.builds)
     files = []
     for name in chosen:
         path = os.path.join(out, build, name, "coverage.dat")
         if os.path.exists(path):
             files.append(path)
+        elif name in known_failures:
+            say(f"{build}: no coverage data from test {name}, a listed known failure, left out")
         else:
             failures.append(f"{build}: no coverage data from test {name} ({path})")
     if not files:
