@@ -39,16 +39,6 @@ module rsc_metric_manager
   typedef logic [COST_W-1:0] cost_t;
   typedef logic [MAG_W-1:0] magnitude_t;
 
-  function automatic int unsigned pred1(int unsigned q, int unsigned memory);
-    return ((q >> 1) | (1 << (memory - 1))) & (M_MAX - 1);
-  endfunction
-
-  // A state outside a smaller trellis is never read, so it keeps the full trellis predecessor
-  // and a state at or above M_MAX / 2 needs no select over nu
-  function automatic logic pred1_moves(int unsigned q, int unsigned memory);
-    return q < (1 << memory) && pred1(q, memory) != pred1(q, NU_MAX);
-  endfunction
-
   // Mask the states outside the trellis
   logic [M_MAX-1:0] active;
   state_t state_mask;

@@ -13,6 +13,17 @@ package rsc_pkg;
   localparam int unsigned N_MAX = 2 * (K_MAX + TAIL_STEPS);
   localparam int unsigned NU_MAX = 4;
   localparam int unsigned M_MAX = 1 << NU_MAX;
+
+  // Upper predecessor of state q in a trellis of the given memory
+  function automatic int unsigned pred1(int unsigned q, int unsigned memory);
+    return ((q >> 1) | (1 << (memory - 1))) & (M_MAX - 1);
+  endfunction
+
+  // A state outside a smaller trellis is never read, so it keeps the full trellis predecessor
+  // and a state at or above M_MAX / 2 needs no select over nu
+  function automatic logic pred1_moves(int unsigned q, int unsigned memory);
+    return q < (1 << memory) && pred1(q, memory) != pred1(q, NU_MAX);
+  endfunction
   localparam int unsigned EDGES_MAX = 2 * M_MAX;
   localparam int unsigned PUNCT_P_MAX = 8;
   localparam int unsigned MARKER_LEN = 64;

@@ -21,16 +21,6 @@ module rsc_rtu
 
   localparam int unsigned BITS = 2;
 
-  function automatic int unsigned pred1(int unsigned q, int unsigned memory);
-    return ((q >> 1) | (1 << (memory - 1))) & (M_MAX - 1);
-  endfunction
-
-  // A state outside a smaller trellis is never read, so it keeps the full trellis predecessor
-  // and a state at or above M_MAX / 2 needs no select over nu
-  function automatic logic pred1_moves(int unsigned q, int unsigned memory);
-    return q < (1 << memory) && pred1(q, memory) != pred1(q, NU_MAX);
-  endfunction
-
   // Hold the reliability rows per bit, stage 0 newest
   rel_t [BITS-1:0][M_MAX-1:0][TB_DEPTH-1:0] reliability;
   logic [BITS-1:0] bit_enable;
