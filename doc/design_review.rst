@@ -3,13 +3,11 @@ Design review
 
 The microarchitecture was reviewed before any RTL was written, by reviewers who had no part in it and worked concrete
 cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the cycle
-and timing budgets. A second review of the plan added cases 11 to 15. The schedule for general inner codes was reviewed
-the same way by a reviewer who had no part in it, who added cases 16 to 18 and found sound the class and renumbering
-rules, the linearity argument and boundary chain of the first inner half with its ties, rounding and distance from a
-whole-frame decode, the last segment at the frame end, bank use at an odd W, an abort or a parity error in the
-correction pass within the recovery bound, table commits between jobs, the stopping rules, the warm-up of later
-iterations and the cycle budgets. Every case below was shown to fail on the plan as it stood, and the fix is now part of
-the design. The last column names the test or run that covers the case.
+and timing budgets. That review found cases 1 to 10. Cases 11 to 18 were found after that review and are listed the same
+way. Cases 16 to 18 concern the schedule for general inner codes, whose class and renumbering rules, boundary chain,
+correction pass and clock counts are given in the Decoding algorithm specification, sections Inner table classes and
+First inner half of a general code. Every case below failed on the plan as it then stood, and the fix is now part of the
+design. The last column names the test or run that covers the case.
 
 The reviewers also checked these points and found them sound: the metric bound (stored metrics at most 248, candidates
 at most 310 in a 9-bit add), the common interleaver offset of the S lanes, including offsets outside the segment and
