@@ -80,7 +80,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # Reference model
 model:
-	PYTHONPATH=model python3 -m rsc_model.curves $(MODEL_ARGS)
+	PYTHONPATH=model python3 -m rsc_model.curves --out $(OUT)/model $(MODEL_ARGS)
 
 # Synthesis and timing
 # The timing step runs under a cap on its address space, so that on a shared machine it fails

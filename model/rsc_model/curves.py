@@ -102,7 +102,7 @@ def main(argv=None):
                         help="inner halves after the first of a general inner code")
     parser.add_argument("--include", default=None,
                         help="curves.txt of an earlier run with the same settings whose points join this one")
-    parser.add_argument("--out", default="/work/build/model")
+    parser.add_argument("--out", default="build/model")
     args = parser.parse_args(argv)
 
     # turn SIGTERM into an exit so the pool stops its workers with the run

@@ -24,7 +24,7 @@ Run every command from the `model` folder, or put it on `PYTHONPATH`.
 
 ```
 python3 -m rsc_model.selftest                      # self-checks, ends with PASS or FAIL
-python3 -m rsc_model.curves                        # make model, results in /work/build/model/curves.txt
+python3 -m rsc_model.curves                        # make model, results in build/model/curves.txt
 python3 -m rsc_model.vectors siso --mode outer --code ff75_lsb --steps 200 --out DIR
 python3 -m rsc_model.vectors decode --k 256 --rate 1/2 --build large --out DIR
 python3 -m rsc_model.vectors slot --k 6144 --rate 2/3 --build large --out DIR
