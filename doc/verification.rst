@@ -45,8 +45,9 @@ run's seed. A different ``SEED`` gives a different initial state as well as diff
 first clock edge must not expect a reset value there, because nothing has been reset before that edge.
 
 The coverage build can draw different stimulus from the same ``SEED`` than the plain build. At seed 1 the DECODE job of
-``top_table_commit`` read the plain build's channel LLRs shifted by seven positions. Reproduce a failure seen only with
-``COVERAGE=1`` on the coverage build, or look for it with other seeds on the plain one.
+``top_table_commit`` read the plain build's channel LLRs shifted by seven positions
+(``make test BUILD=large TEST=top_table_commit SEED=1``, with and without ``COVERAGE=1``). Reproduce a failure seen only
+with ``COVERAGE=1`` on the coverage build, or look for it with other seeds on the plain one.
 
 Extrinsic monitor
 -----------------
@@ -131,8 +132,8 @@ Coverage
 ``make test COVERAGE=1`` compiles every testbench with Verilator's line coverage (``--coverage-line``) and with the
 cover points (``--coverage-user``). Verilator places a counter on every block and on every arm of an ``if``, ``case``
 or ``?:``, and each test writes its counters to ``coverage.dat`` in its output folder. The counters slow the simulation
-down, by about half in the decoder tests, so coverage is off unless ``COVERAGE=1`` is given, and then the runner allows
-every test three times its registered time limit.
+down, so coverage is off unless ``COVERAGE=1`` is given, and then the runner allows every test three times its
+registered time limit.
 
 ``make coverage`` merges the data of every test registered for a build with ``verilator_coverage`` and reports two
 figures per build for the files under ``rtl/``. The line figure is the share of source lines whose counters were hit.
