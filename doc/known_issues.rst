@@ -16,15 +16,17 @@ Restrictions of the code family
      - Reason and status
    * - A general inner code reaches BER 1e-4 late. With (1 + D^2)/(1 + D + D^2) at K = 2,048 and rate 1/2 the large
        build's schedule needs 14.17 dB in fixed point, 0.57 dB more than the whole-frame decode, and the fixed-point
-       loss is 0.53 dB against the specification's 0.1 dB (README, results).
+       loss is 0.53 dB against the specification's 0.1 dB (README, section Results).
      - The inverse of such a code has infinite length, so the first inner half carries little information and the
        decode has no waterfall even on one engine. On the segment schedule a channel error before a segment boundary
        makes the chained boundary state wrong, and the corrected extrinsics of every later segment are then wrong on
        about half of their bits at full reliability. The fixed-point decode loses frames that the floating-point
-       decode recovers (one of 672 at 14.0 dB). Each figure rests on 0 to 4 frame errors per point near 1e-4. One
-       change of the schedule was tried in the model only: capping the corrected extrinsics of each segment at the
-       path-metric margin of the boundary states before it halved the fixed-point bit errors at 12.5 dB on 144
-       frames and changed little at 13.0 dB. It is not specified or built.
+       decode recovers (one of 672 at 14.0 dB). Each figure rests on 0 to 4 frame errors per point near 1e-4. These
+       points stop at the bit limit of their runs (``--max-bits`` of 1.1 and 1.2 million, 576 to 672 frames), short
+       of the reference check's 100 errors per point. One change of the schedule was tried in the model only:
+       capping the corrected extrinsics of each segment at the path-metric margin of the boundary states before it
+       halved the fixed-point bit errors at 12.5 dB on 144 frames and changed little at 13.0 dB. It is not specified
+       or built.
    * - At K = 8,192 and rate 1/2, N = 16,392 = 2^3 x 3 x 683 admits only ``f2`` of 4,098, 8,196 or 12,294, so the
        quadratic permutation is nearly linear.
      - The interleaver is weak at this size and costs coding gain. The reference model left 54 bit errors in one
@@ -76,20 +78,20 @@ Implementation and sign-off
        in all), or one of them and a column of 33 parity flops (about 0.85 mm^2), which ``rsc_ram_macro`` cannot yet
        build. The read latency of ``rsc_ram`` is one clock either way. The 64x64 macro delivers its data about 5.2 ns
        after the clock, and the read into the output packer, which has 7.394 ns of slack from the 256x48 macros of the
-       small build, would gain two levels of bank select. The mapping rule has not been changed, because the change
-       must pass the large build's decoder and top-level tests first.
+       small build (``make synth BUILD=small``), would gain two levels of bank select. The mapping rule has not been
+       changed, because the change must pass the large build's decoder and top-level tests first.
    * - The register file takes 50,127 cells (1.22 mm^2) in the small build, and 63 % of its area is flops.
      - 10,240 of its 15,725 flops hold CRC column matrices, one for each of the four slots and one in the commit
        engine, and the job engine latches one more for the running job. The slot matrices keep their value through
-       reset, which removed their reset gates (README, synthesis table). Deriving the matrix from the slot's polynomial
-       when a job starts, instead of at the slot commit, would remove about 10,000 flops (about 0.7 mm^2) from the
-       register file and 8,192 port bits from the register file and the job engine, at the cost of a few clocks per
-       job. It changes the design of the Design review (the CRC column matrices are derived at slot commit), so it
-       has not been made.
+       reset, which removed their reset gates (README, section Synthesis and timing). Deriving the matrix from the
+       slot's polynomial when a job starts, instead of at the slot commit, would remove about 10,000 flops (about
+       0.7 mm^2) from the register file and 8,192 port bits from the register file and the job engine, at the cost
+       of a few clocks per job. It changes the design of the Design review (the CRC column matrices are derived at
+       slot commit), so it has not been made.
    * - The CI time on a 2-core machine is estimated, not measured.
      - ``bash .ci/run`` took 22 min 53 s on 8 cores with 134 minutes of CPU time, so it is estimated at about 70
-       minutes on 2 cores (README, results). The C++ builds of the testbenches take about half of the test step's CPU
-       time, the simulations a fifth and the reference model's vector generation a sixth.
+       minutes on 2 cores (README, section Results). The C++ builds of the testbenches take about half of the test
+       step's CPU time, the simulations a fifth and the reference model's vector generation a sixth.
    * - The main initial block of the top-level testbench compiles to one C++ function of 410,000 lines (29.6 MB),
        because Verilator inlines every task into its caller.
      - It is the longest single compile of CI (two to three minutes at ``-O0``) and it stays at ``-O0``, because GCC
