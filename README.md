@@ -25,7 +25,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 
 ## Running
 
-You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with NumPy, and for the physical targets OpenSTA, the OpenROAD flow (`FLOW_HOME`) and the IHP SG13G2 PDK (`PDK_ROOT`).
+You need GNU make, g++, Verilator 5.052 with `verilator_coverage`, slang, Yosys with the slang frontend, SymbiYosys with the ABC `pdr` engine (`make formal`), eqy with Bitwuzla (`make mutants`), Python 3 with NumPy, `shuf` from coreutils (`dv/mutants/draw_mutants.py`) and git. ccache is used when it is installed. The physical targets also need OpenROAD, the OpenROAD flow (`FLOW_HOME`), the IHP SG13G2 PDK (`PDK_ROOT`) and GNU time (`/usr/bin/time`), and `make gate-reset` needs Icarus Verilog. `bash .ci/run` installs make, g++, ccache, coreutils and git from Debian packages and NumPy with pip when they are missing, and it stops when Verilator, slang, Yosys or Python 3 is not on the path.
 
 | command | what it does |
 |---|---|
@@ -44,7 +44,7 @@ You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with Nu
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which runs lint, test on both builds with coverage, elab, formal and mutants side by side, then coverage |
 
-`make gate-sim` runs the top-level test `top_desc_err` (`GATE_TEST=desc_err`, the test's `+test` value) in Verilator on the netlist of `make synth BUILD=small`. `syn/gate.tcl` replaces every standard cell by its function from the Liberty view and keeps the units as modules. Verilator cannot read the sequential UDPs of the IHP cell models, and with a module per cell it was still in its module inlining step after 39 minutes on the netlist's 258,824 cell instances (the SISO engine's counted once). Only cells without a load are removed, which are the inverted flop states (IQN) of the Liberty view. The SRAM macros use the simulation models of RTL simulation in `dv/models/`. The testbench is the one of `make test`, built with `RSC_GATE_LEVEL` from `dv/gate/rsc_gate_tb.f` and with the same X handling (every register and memory starts from a random value). It leaves out the bound checkers of `dv/chk.f` and the extrinsic monitor, because they bind into the RTL hierarchy. The test still checks its completions, error log and counters against the expected values and each encoded frame against the testbench's reference encoder. A test that reads the RTL hierarchy, such as the parity tests, fails at gate level. The compile is held to 8 GB of virtual memory per process (`GATE_SIM_MEMORY_KB`) and three compiler jobs (`GATE_SIM_JOBS`). On this machine `syn/gate.tcl` took 3 min 37 s and 2.8 GB, the Verilator compile 29 min 51 s and 5.5 GB (about 25 minutes of it in Verilator itself and 5 minutes for the C++ at -O0), and the test 23 s for its 4,588 cycles, the same count as in RTL simulation.
+`make gate-sim` runs the top-level test `top_desc_err` (`GATE_TEST=desc_err`, the test's `+test` value) in Verilator on the netlist of `make synth BUILD=small`. `syn/gate.tcl` replaces every standard cell by its function from the Liberty view and keeps the units as modules. Verilator cannot read the sequential UDPs of the IHP cell models, and an earlier `make gate-sim` that kept a module per cell was still in Verilator's module inlining step after 39 minutes on the netlist's 258,824 cell instances (the SISO engine's counted once). Only cells without a load are removed, which are the inverted flop states (IQN) of the Liberty view. The SRAM macros use the simulation models of RTL simulation in `dv/models/`. The testbench is the one of `make test`, built with `RSC_GATE_LEVEL` from `dv/gate/rsc_gate_tb.f` and with the same X handling (every register and memory starts from a random value). It leaves out the bound checkers of `dv/chk.f` and the extrinsic monitor, because they bind into the RTL hierarchy. The test still checks its completions, error log and counters against the expected values and each encoded frame against the testbench's reference encoder. A test that reads the RTL hierarchy, such as the parity tests, fails at gate level. The compile is held to 8 GB of virtual memory per process (`GATE_SIM_MEMORY_KB`) and three compiler jobs (`GATE_SIM_JOBS`). On this machine `syn/gate.tcl` took 3 min 37 s and 2.8 GB, the Verilator compile 29 min 51 s and 5.5 GB (about 25 minutes of it in Verilator itself and 5 minutes for the C++ at -O0), and the test 23 s for its 4,588 cycles, the same count as in RTL simulation.
 
 `make gate-reset` starts the same netlist from X in Icarus with the IHP cell and SRAM models and fails when any output port of `rsc_top` is X or Z in the 32 clocks after reset. Both take the netlist from `GATE_NETLIST`, by default `$(OUT)/synth/small/rsc_top.v`, and `make gate` runs both.
 
@@ -56,7 +56,7 @@ Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run l
 
 `scripts/synth_report.py` writes the summary to `build/synth/<BUILD>/summary.rpt` and fails the target on a missing, cut or unreadable report. It lists the cells and area of each unit, the macros, the worst setup slack of each path group, the ten worst paths and the worst setup slack into each unit. The worst path into each unit is in `unit_paths.rpt` next to it.
 
-Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. The small build's column is from the RTL of this tree, with 4.040 ns of worst setup slack. The large build's column and its 5.219 ns of worst setup slack are from the tree before the last register file change, which takes the reset off the slot CRC columns and leaves out lane flops that the small build does not use. That change removes only register file logic, whose worst path has 8.6 ns of slack, and it took the small build's register file from 69,450 cells (1.33 mm^2) to 50,127 (1.22 mm^2). On this tree `make synth-netlist BUILD=large` gives the large build's register file 53,745 cells (1.30 mm^2) and the whole design 1,340,639 cells (20.12 mm^2), and its timing step was not run again. Neither build has a failing path. Units whose RTL did not change differ by up to 1.6 % between the runs on the two trees (the small build's reliability update has 107,921 cells before the change and 109,593 after), and the cause was not looked into. Yosys needs about 1.2 GB for either build and about 25 minutes for the large one.
+Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. The small build's column is from the RTL of this tree, with 4.040 ns of worst setup slack. The large build's column and its 5.219 ns of worst setup slack are from the tree before the last register file change, which takes the reset off the slot CRC columns and leaves out lane flops that the small build does not use. That change removes only register file logic, whose worst path has 8.6 ns of slack, and it took the small build's register file from 69,450 cells (1.33 mm^2) to 50,127 (1.22 mm^2). On this tree `make synth-netlist BUILD=large` gives the large build's register file 53,745 cells (1.30 mm^2) and the whole design 1,340,639 cells (20.12 mm^2), and its timing step was not run again. Neither build has a failing path. Units whose RTL did not change differ by up to 1.6 % between the runs on the two trees (the small build's reliability update has 107,921 cells before the change and 109,593 after), and the cause was not looked into. `make synth-netlist` (Yosys) needs about 1.2 GB for either build and about 25 minutes for the large one.
 
 | unit | small build cells | small build area (mm^2) | large build cells | large build area (mm^2) |
 |---|---|---|---|---|
