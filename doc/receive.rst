@@ -285,8 +285,12 @@ Test                 Case
 ===================  ====================================================================================
 
 A ``sync_slip`` trial passes when the frames before and after the damaged one are both received intact, the latter
-without the flywheel flag, and no loss is declared. The test runs at Eb/N0 = 2.02 dB at rate 1/2 with 6-bit symbols
-(``q_scale`` 8), the point at which the fixed-point model's BER is 1e-4 (``make model``). The test fails below 99 %.
+without the flywheel flag, and no loss is declared. The test fails below 99 %. Every trial runs at rate 1/2 with 6-bit
+symbols (``q_scale`` 8) and at the one Eb/N0 set by ``SLIP_EBN0_DB`` in ``dv/rx/gen_frames.py``, 2.02 dB, the point at
+which the fixed-point model's BER is 1e-4 (``make model``). No make variable changes it.
+
+Each row below is a run of ``make test`` with the build and seeds given (``BUILD=small SEED=2`` and so on), the
+recovery row with ``TEST=sync_slip``.
 
 =======================================  ============================  ===========================
 Run                                      Seeds                         Result
@@ -295,9 +299,7 @@ all tests, small and large build         1                             pass
 all tests except ``sync_slip``, small    2 to 7                        pass
 all tests except ``sync_slip``, large    2 and 3                       pass
 ``sync_slip``, small                     1 to 4 and 11                 1,000 of 1,000 (100.00 %)
-``sync_slip``, small, Eb/N0 1.5, 1.0     11                            1,000 of 1,000 (100.00 %)
-and 0.5 dB
 =======================================  ============================  ===========================
 
-You run the recovery measurement with ``make test BUILD=small TEST=sync_slip SEED=11``. It takes about one minute,
-most of it compiling.
+You run the recovery measurement with ``make test BUILD=small TEST=sync_slip SEED=11``. It takes a few minutes, most
+of it compiling.
