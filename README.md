@@ -126,25 +126,26 @@ Mutants are one-line faults kept in `dv/mutants/mutants.tsv`. `dv/mutants/draw_m
 
 ## Results
 
-Figures measured in this tree, with the command that measured each. A target is the requirement's figure.
+Figures with the command that measured each. A row measured on an earlier tree says so. A target is the requirement's figure.
 
 | figure | target | result | measured by |
 |---|---|---|---|
 | Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.97 Mbit/s (26,250 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
 | Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (99,994 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
 | Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 18.52 Mbit/s large (28,311 cycles per job), 4.85 Mbit/s small (108,196 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
-| Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | -0.006 dB (fixed point 2.023 dB, floating point 2.029 dB, about 0.02 dB statistical uncertainty) | `make model` |
-| BER 1e-4 reached, K = 2,048, rate 1/2, inner code (1 + D^2)/(1 + D + D^2), large build, fixed point | reaches 1e-4 | at 14.17 dB (points near 1e-4 hold 0 to 4 frame errors in 576 to 672 frames) | `make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5,14 --max-bits 1.2e6"`, then `--points 14.5 --max-bits 1.1e6 --include` with the first run's `curves.txt` |
-| Fixed-point loss at a BER of 1e-4, same code | 0.1 dB | 0.53 dB (fixed point 14.17 dB, floating point 13.63 dB), missed | same runs |
-| Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | reported | 0.57 dB (whole frame 13.60 dB) | same runs |
-| Relock at the next marker after a slip of 1 to 7 symbols, at Eb/N0 = 2.02 dB | 99 % of trials | 100.00 % of 1,000 trials | `make test BUILD=small TEST=sync_slip SEED=11` |
-| Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 195 in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
-| Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
-| Mutants | 30 killed or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
+| Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | 0.001 dB (fixed point 2.024 dB, floating point 2.023 dB, from points at 2.00 and 2.05 dB with 7 to 16 frame errors each) | `make model MODEL_ARGS="--workers 2"` |
+| Reference check, information bits and errors per point | at least 1,000,000 bits and 100 errors | 2,162,688 bits with 320 fixed-point and 263 floating-point errors at 2.00 dB, 1,572,864 bits with 102 and 125 errors at 2.05 dB (the two points of the 1e-4 crossing) | `make model MODEL_ARGS="--workers 2"` |
+| BER 1e-4 reached, K = 2,048, rate 1/2, inner code (1 + D^2)/(1 + D + D^2), large build, fixed point | none set | at 14.17 dB (points near 1e-4 hold 0 to 4 frame errors in 576 to 672 frames), on an earlier tree with the same decoder model | `make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5,14 --max-bits 1.2e6"`, then `--points 14.5 --max-bits 1.1e6 --include` with the first run's `curves.txt` |
+| Fixed-point loss at a BER of 1e-4, same code | 0.1 dB | 0.53 dB (fixed point 14.17 dB, floating point 13.63 dB), missed, on the same earlier tree | same runs |
+| Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | none set | 0.57 dB (whole frame 13.60 dB), on the same earlier tree | same runs |
+| Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | the synchronizer loses at most the damaged frame and relocks at the next marker in 99% of trials, measured at the signal-to-noise ratio where the model's BER is 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB, the fixed-point model's 1e-4 point above | `make test BUILD=small TEST=sync_slip SEED=11` |
+| Bounded recovery, cycles from an abort, an AXI error response or a parity error to the completion write and the next descriptor fetch | a completion is written and the subsystem is ready again within 256 cycles | at most 163 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
+| Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded, in the last CI run, on an earlier tree with the same RTL and proofs | `make formal` |
+| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 16 in control logic and 14 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason, in the last CI run, on an earlier tree with the same RTL, mutant table and unit tests | `make mutants` |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.040 ns, large build 5.219 ns (before the register file change, see Synthesis and timing), no failing path | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 394,174 cells (6.09 mm^2) and 22 macros (2.93 mm^2); large build 1,348,666 cells (20.27 mm^2) and 50 macros (3.02 mm^2), before the register file change | `make synth BUILD=small`, `make synth BUILD=large` |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,265 of 3,307), 98.1 % of branches (1,783 of 1,817); small 98.8 % and 98.1 % (3,268 and 1,783); every listed cover point hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
-| CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | 30 minutes on 8 cores | 22 min 53 s on 8 cores, with 123 minutes of user and 11 minutes of system CPU time, while two unit layouts shared the machine for its first part. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run` |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,265 of 3,307), 98.1 % of branches (1,783 of 1,817); small 98.8 % of lines (3,268 of 3,307), 98.1 % of branches (1,783 of 1,817); 80 of the 80 listed cover points hit on each build. From the last CI run, on an earlier tree with the same RTL and an earlier top-level testbench | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
+| CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | measured in the last CI run, on an earlier tree: 22 min 53 s on 8 cores, with 123 minutes of user and 11 minutes of system CPU time, while two unit layouts shared the machine for its first part. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
 | Routed units, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | AXI manager, QPP generator, output calculation and metric manager: every net routed, no router DRC violation, worst setup slack 1.450 ns (metric manager, slow corner) and worst hold slack 0.083 ns over both corners; the output packer unfinished and the other units not run, see known issues | `make pnr DESIGN=<unit>`, `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
