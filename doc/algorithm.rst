@@ -345,26 +345,30 @@ Requirements must still absorb these clocks. Feedback codes have no pass and no 
 From iteration 2 on, the inner half of a general code is that of section Inner half: every window after the first
 starts 32 steps early from equal metrics, and the priors from the outer half break the tie between start states.
 The other candidate started every segment from the boundary state decided in the previous inner half, without
-warm-up. Both were run by ``make model`` (``--inner rec_4_n`` with and without ``--later boundary``) on the same 288
-frames and noise per point, at K = 2,048 and rate 1/2 with the (7,5) outer code and the inner code
-(1 + D^2)/(1 + D + D^2) on the large build's schedule. The table gives the bit errors in fixed and floating point.
+warm-up. Both were run on the same 288 frames and noise per point, at K = 2,048 and rate 1/2 with the (7,5) outer code
+and the inner code (1 + D^2)/(1 + D + D^2) on the large build's schedule. The warm-up was run with
+``make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5 --max-bits 5.8e5 --workers 2"``
+and the boundary state with the same arguments, ``--later boundary`` in place of ``--whole-frame``. Each round of a
+point decodes 48 frames per worker, so ``--workers`` sets where a point stops. The table gives the bit errors in fixed
+and floating point, and those of the fixed-point whole-frame decode (S = 1) of the same frames.
 
-========  ======================  ======================
-Eb/N0     warm-up                 boundary state
-========  ======================  ======================
-12.5 dB   24,374 and 17,007       24,501 and 17,649
-13.0 dB   4,204 and 2,165         4,241 and 2,161
-13.25 dB  7,541 and 2,192         7,763 and 2,507
-13.5 dB   675 and 0               616 and 0
-========  ======================  ======================
+========  ======================  ======================  ===========
+Eb/N0     warm-up                 boundary state          whole frame
+========  ======================  ======================  ===========
+12.5 dB   24,374 and 17,007       24,501 and 17,649       1,662
+13.0 dB   4,204 and 2,165         4,241 and 2,161         1,006
+13.25 dB  7,541 and 2,192         7,763 and 2,507         890
+13.5 dB   675 and 0               616 and 0               0
+========  ======================  ======================  ===========
 
-Neither is closer to the whole-frame decode, whose error counts on the same frames are several times lower. The
-warm-up needs no state from the previous half, so it is kept.
+Neither is closer to the whole-frame decode, whose fixed-point error counts are 4 to 15 times lower (none at
+13.5 dB). The fixed-point errors of each point lie in 1 to 17 frames. The warm-up needs no state from the previous
+half, so it is kept.
 
 A rate-1 code whose numerator is not 1 has an inverse of infinite length. With every prior 0, an input bit after the
 first channel error depends on an unbounded number of channel bits, so the first inner half carries little
 information even when one engine decodes the whole frame. With the (7,5) outer code the decode therefore has no
-waterfall and reaches BER 1e-4 only where a frame holds few channel errors (the README gives the figures). The segment
+waterfall and reaches BER 1e-4 only where a frame holds few channel errors (README, section Results). The segment
 schedule loses more than a feedback code does. A channel error before a segment boundary makes the chained boundary
 state wrong with high probability, and the corrected extrinsics of every later segment then carry the reliability of
 a decode from a known state with the wrong sign on about half of their bits.
