@@ -346,7 +346,9 @@ package rsc_pkg;
 
   // Identification
   localparam logic [15:0] ID_IDENT = 16'h5CCC;
-  localparam logic [7:0] ID_VERSION = 8'h01;
+  localparam logic [3:0] ID_MAJOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [7:0] ID_VERSION = {ID_MAJOR, ID_MINOR};
 
   // Control and status
   localparam reg_addr_t REG_ID = 12'h000;

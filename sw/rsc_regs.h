@@ -96,10 +96,16 @@
 #define RSC_ID_ENGINES_MASK     0xFFu
 #define RSC_ID_VERSION_SHIFT    8
 #define RSC_ID_VERSION_MASK     0xFFu
+#define RSC_ID_MINOR_SHIFT      8
+#define RSC_ID_MINOR_MASK       0xFu
+#define RSC_ID_MAJOR_SHIFT      12
+#define RSC_ID_MAJOR_MASK       0xFu
 #define RSC_ID_IDENT_SHIFT      16
 #define RSC_ID_IDENT_MASK       0xFFFFu
 #define RSC_ID_IDENT            0x5CCCu
-#define RSC_ID_VERSION          0x01u
+#define RSC_ID_MAJOR            1u
+#define RSC_ID_MINOR            0u
+#define RSC_ID_VERSION          0x10u
 
 /* CTRL */
 #define RSC_CTRL_ENABLE         (1u << 0)
