@@ -23,6 +23,8 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
+This tree is release 1.0 of the block. The `VERSION` field of the `ID` register reads 0x10 for it (major number 1 in bits [15:12], minor number 0 in bits [11:8]).
+
 ## Running
 
 You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with NumPy, and for the physical targets OpenSTA, the OpenROAD flow (`FLOW_HOME`) and the IHP SG13G2 PDK (`PDK_ROOT`).
