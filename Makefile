@@ -24,11 +24,11 @@ export TMPDIR := /tmp
 
 MODEL_LISTS := -f dv/models/models.f
 
-.PHONY: help lint filelists test coverage elab model synth pnr mutants mutants-ci ci clean \
+.PHONY: help lint lint-header filelists test coverage elab model synth pnr mutants mutants-ci ci clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "make lint                  Verilator -Wall and slang on both builds"
+	@echo "make lint                  Verilator -Wall and slang on both builds, register header compile"
 	@echo "make test BUILD=large|small [TEST=name] [SEED=n] [COVERAGE=1]"
 	@echo "make coverage              line, branch and cover-point figures from make test COVERAGE=1"
 	@echo "make elab                  Yosys latch, loop and driver checks on both builds"
@@ -44,8 +44,17 @@ help:
 filelists:
 	@scripts/check_filelists.sh
 
-lint: filelists $(addprefix lint-,$(BUILDS))
+lint: filelists lint-header $(addprefix lint-,$(BUILDS))
 	@echo "lint: PASS"
+
+# Register header compiled as C and C++ against values of the Interface specification
+HEADER_FLAGS := -Wall -Wextra -Werror -pedantic -Isw -fsyntax-only
+
+lint-header:
+	@which gcc g++ > /dev/null || { echo "FAIL: gcc or g++ not found"; exit 1; }
+	@echo "lint: sw/rsc_regs.h compiled by gcc -std=c11 and g++ -std=c++11"
+	gcc -std=c11 $(HEADER_FLAGS) dv/sw/rsc_regs_check.c
+	g++ -x c++ -std=c++11 $(HEADER_FLAGS) dv/sw/rsc_regs_check.c
 
 $(addprefix lint-,$(BUILDS)): lint-%: filelists
 	@echo "lint: verilator -Wall, build $*, top $(TOP) $(TOP_PARAMS)"

@@ -31,7 +31,7 @@ You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with Nu
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, and `sw/rsc_regs.h` compiled with gcc and g++ against values from `doc/interface.rst` (`dv/sw/rsc_regs_check.c`) |
 | `make test BUILD=large` | every test of the large build (`BUILD=small` for the small one) |
 | `make test BUILD=small TEST=sync_slip SEED=11` | one test with one seed |
 | `make test BUILD=large COVERAGE=1` | the same tests compiled with line and cover-point coverage, each leaving `coverage.dat` in its output folder |
