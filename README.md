@@ -23,13 +23,15 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
+This tree is release 1.0 of the block. The `VERSION` field of the `ID` register reads 0x10 for it (major number 1 in bits [15:12], minor number 0 in bits [11:8]).
+
 ## Running
 
 You need GNU make, g++, Verilator 5.052 with `verilator_coverage`, slang, Yosys with the slang frontend, SymbiYosys with the ABC `pdr` engine (`make formal`), eqy with Bitwuzla (`make mutants`), Python 3 with NumPy, `shuf` from coreutils (`dv/mutants/draw_mutants.py`) and git. ccache is used when it is installed. The physical targets also need OpenROAD, the OpenROAD flow (`FLOW_HOME`), the IHP SG13G2 PDK (`PDK_ROOT`) and GNU time (`/usr/bin/time`), and `make gate-reset` needs Icarus Verilog. `bash .ci/run` installs make, g++, ccache, coreutils and git from Debian packages and NumPy with pip when they are missing, and it stops when Verilator, slang, Yosys or Python 3 is not on the path.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, and `sw/rsc_regs.h` compiled with gcc and g++ against values from `doc/interface.rst` (`dv/sw/rsc_regs_check.c`) |
 | `make test BUILD=large` | every test of the large build (`BUILD=small` for the small one) |
 | `make test BUILD=small TEST=sync_slip SEED=11` | one test with one seed |
 | `make test BUILD=large COVERAGE=1` | the same tests compiled with line and cover-point coverage, each leaving `coverage.dat` in its output folder |
