@@ -27,7 +27,7 @@ This tree is release 1.0 of the block. The `VERSION` field of the `ID` register 
 
 ## Running
 
-You need GNU make, g++, Verilator 5.052 with `verilator_coverage`, slang, Yosys with the slang frontend, SymbiYosys with the ABC `pdr` engine (`make formal`), eqy with Bitwuzla (`make mutants`), Python 3 with NumPy, `shuf` from coreutils (`dv/mutants/draw_mutants.py`) and git. ccache is used when it is installed. The physical targets also need OpenROAD, the OpenROAD flow (`FLOW_HOME`), the IHP SG13G2 PDK (`PDK_ROOT`) and GNU time (`/usr/bin/time`), and `make gate-reset` needs Icarus Verilog. `bash .ci/run` installs make, g++, ccache, coreutils and git from Debian packages and NumPy with pip when they are missing, and it stops when Verilator, slang, Yosys or Python 3 is not on the path.
+You need GNU make, gcc and g++, Verilator 5.052 with `verilator_coverage`, slang, Yosys with the slang frontend, SymbiYosys with the ABC `pdr` engine (`make formal`), eqy with Bitwuzla (`make mutants`), Python 3 with NumPy, `shuf` from coreutils (`dv/mutants/draw_mutants.py`) and git. ccache is used when it is installed. The physical targets also need OpenROAD, the OpenROAD flow (`FLOW_HOME`), the IHP SG13G2 PDK (`PDK_ROOT`) and GNU time (`/usr/bin/time`), and `make gate-reset` needs Icarus Verilog. `bash .ci/run` installs make, gcc, g++, ccache, coreutils and git from Debian packages and NumPy with pip when they are missing, and it stops when Verilator, slang, Yosys or Python 3 is not on the path.
 
 | command | what it does |
 |---|---|
