@@ -149,8 +149,8 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,265 of 3,307), 98.1 % of branches (1,783 of 1,817); small 98.8 % of lines (3,268 of 3,307), 98.1 % of branches (1,783 of 1,817); 80 of the 80 listed cover points hit on each build. From the last CI run, on an earlier tree with the same RTL and an earlier top-level testbench | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | measured in the last CI run, on an earlier tree: 22 min 53 s on 8 cores, with 123 minutes of user and 11 minutes of system CPU time, while two unit layouts shared the machine for its first part. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
 | Routed units, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | AXI manager, QPP generator, output calculation and metric manager: every net routed, no router DRC violation, worst setup slack 1.450 ns (metric manager, slow corner) and worst hold slack 0.083 ns over both corners; the output packer unfinished and the other units not run, see known issues | `make pnr DESIGN=<unit>`, `python3 scripts/pnr_table.py` |
-| Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
-| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
+| Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues, on an earlier tree | `make synth BUILD=small`, then `make gate-sim` |
+| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known, on an earlier tree | `make synth BUILD=small`, then `make gate-reset` |
 
 ## Known issues
 
