@@ -27,7 +27,7 @@ This tree is release 1.0 of the block. The `VERSION` field of the `ID` register 
 
 ## Running
 
-You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with NumPy, and for the physical targets OpenSTA, the OpenROAD flow (`FLOW_HOME`) and the IHP SG13G2 PDK (`PDK_ROOT`).
+You need GNU make, gcc and g++, Verilator 5.052 with `verilator_coverage`, slang, Yosys with the slang frontend, SymbiYosys with the ABC `pdr` engine (`make formal`), eqy with Bitwuzla (`make mutants`), Python 3 with NumPy, `shuf` from coreutils (`dv/mutants/draw_mutants.py`) and git. ccache is used when it is installed. The physical targets also need OpenROAD, the OpenROAD flow (`FLOW_HOME`), the IHP SG13G2 PDK (`PDK_ROOT`) and GNU time (`/usr/bin/time`), and `make gate-reset` needs Icarus Verilog. `bash .ci/run` installs make, gcc, g++, ccache, coreutils and git from Debian packages and NumPy with pip when they are missing, and it stops when Verilator, slang, Yosys or Python 3 is not on the path.
 
 | command | what it does |
 |---|---|
@@ -46,7 +46,7 @@ You need Verilator 5.052, slang, Yosys with the slang frontend, Python 3 with Nu
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which runs lint, test on both builds with coverage, elab, formal and mutants side by side, then coverage |
 
-`make gate-sim` runs the top-level test `top_desc_err` (`GATE_TEST=desc_err`, the test's `+test` value) in Verilator on the netlist of `make synth BUILD=small`. `syn/gate.tcl` replaces every standard cell by its function from the Liberty view and keeps the units as modules. Verilator cannot read the sequential UDPs of the IHP cell models, and with a module per cell it was still in its module inlining step after 39 minutes on the netlist's 258,824 cell instances (the SISO engine's counted once). Only cells without a load are removed, which are the inverted flop states (IQN) of the Liberty view. The SRAM macros use the simulation models of RTL simulation in `dv/models/`. The testbench is the one of `make test`, built with `RSC_GATE_LEVEL` from `dv/gate/rsc_gate_tb.f` and with the same X handling (every register and memory starts from a random value). It leaves out the bound checkers of `dv/chk.f` and the extrinsic monitor, because they bind into the RTL hierarchy. The test still checks its completions, error log and counters against the expected values and each encoded frame against the testbench's reference encoder. A test that reads the RTL hierarchy, such as the parity tests, fails at gate level. The compile is held to 8 GB of virtual memory per process (`GATE_SIM_MEMORY_KB`) and three compiler jobs (`GATE_SIM_JOBS`). On this machine `syn/gate.tcl` took 3 min 37 s and 2.8 GB, the Verilator compile 29 min 51 s and 5.5 GB (about 25 minutes of it in Verilator itself and 5 minutes for the C++ at -O0), and the test 23 s for its 4,588 cycles, the same count as in RTL simulation.
+`make gate-sim` runs the top-level test `top_desc_err` (`GATE_TEST=desc_err`, the test's `+test` value) in Verilator on the netlist of `make synth BUILD=small`. `syn/gate.tcl` replaces every standard cell by its function from the Liberty view and keeps the units as modules. Verilator cannot read the sequential UDPs of the IHP cell models, and an earlier `make gate-sim` that kept a module per cell was still in Verilator's module inlining step after 39 minutes on the netlist's 258,824 cell instances (the SISO engine's counted once). Only cells without a load are removed, which are the inverted flop states (IQN) of the Liberty view. The SRAM macros use the simulation models of RTL simulation in `dv/models/`. The testbench is the one of `make test`, built with `RSC_GATE_LEVEL` from `dv/gate/rsc_gate_tb.f` and with the same X handling (every register and memory starts from a random value). It leaves out the bound checkers of `dv/chk.f` and the extrinsic monitor, because they bind into the RTL hierarchy. The test still checks its completions, error log and counters against the expected values and each encoded frame against the testbench's reference encoder. A test that reads the RTL hierarchy, such as the parity tests, fails at gate level. The compile is held to 8 GB of virtual memory per process (`GATE_SIM_MEMORY_KB`) and three compiler jobs (`GATE_SIM_JOBS`). On this machine `syn/gate.tcl` took 3 min 37 s and 2.8 GB, the Verilator compile 29 min 51 s and 5.5 GB (about 25 minutes of it in Verilator itself and 5 minutes for the C++ at -O0), and the test 23 s for its 4,588 cycles, the same count as in RTL simulation.
 
 `make gate-reset` starts the same netlist from X in Icarus with the IHP cell and SRAM models and fails when any output port of `rsc_top` is X or Z in the 32 clocks after reset. Both take the netlist from `GATE_NETLIST`, by default `$(OUT)/synth/small/rsc_top.v`, and `make gate` runs both.
 
@@ -58,7 +58,7 @@ Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run l
 
 `scripts/synth_report.py` writes the summary to `build/synth/<BUILD>/summary.rpt` and fails the target on a missing, cut or unreadable report. It lists the cells and area of each unit, the macros, the worst setup slack of each path group, the ten worst paths and the worst setup slack into each unit. The worst path into each unit is in `unit_paths.rpt` next to it.
 
-Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. The small build's column is from the RTL of this tree, with 4.040 ns of worst setup slack. The large build's column and its 5.219 ns of worst setup slack are from the tree before the last register file change, which takes the reset off the slot CRC columns and leaves out lane flops that the small build does not use. That change removes only register file logic, whose worst path has 8.6 ns of slack, and it took the small build's register file from 69,450 cells (1.33 mm^2) to 50,127 (1.22 mm^2). On this tree `make synth-netlist BUILD=large` gives the large build's register file 53,745 cells (1.30 mm^2) and the whole design 1,340,639 cells (20.12 mm^2), and its timing step was not run again. Neither build has a failing path. Units whose RTL did not change differ by up to 1.6 % between the runs on the two trees (the small build's reliability update has 107,921 cells before the change and 109,593 after), and the cause was not looked into. Yosys needs about 1.2 GB for either build and about 25 minutes for the large one.
+Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. The small build's column is from the RTL of this tree, with 4.040 ns of worst setup slack. The large build's column and its 5.219 ns of worst setup slack are from the tree before the last register file change, which takes the reset off the slot CRC columns and leaves out lane flops that the small build does not use. That change removes only register file logic, whose worst path has 8.6 ns of slack, and it took the small build's register file from 69,450 cells (1.33 mm^2) to 50,127 (1.22 mm^2). On this tree `make synth-netlist BUILD=large` gives the large build's register file 53,745 cells (1.30 mm^2) and the whole design 1,340,639 cells (20.12 mm^2), and its timing step was not run again. Neither build has a failing path. Units whose RTL did not change differ by up to 1.6 % between the runs on the two trees (the small build's reliability update has 107,921 cells before the change and 109,593 after), and the cause was not looked into. `make synth-netlist` (Yosys) needs about 1.2 GB for either build and about 25 minutes for the large one.
 
 | unit | small build cells | small build area (mm^2) | large build cells | large build area (mm^2) |
 |---|---|---|---|---|
@@ -128,28 +128,29 @@ Mutants are one-line faults kept in `dv/mutants/mutants.tsv`. `dv/mutants/draw_m
 
 ## Results
 
-Figures measured in this tree, with the command that measured each. A target is the requirement's figure.
+Figures with the command that measured each. A row measured on an earlier tree says so. A target is the requirement's figure.
 
 | figure | target | result | measured by |
 |---|---|---|---|
 | Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.97 Mbit/s (26,250 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
 | Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (99,994 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
 | Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 18.52 Mbit/s large (28,311 cycles per job), 4.85 Mbit/s small (108,196 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
-| Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | -0.006 dB (fixed point 2.023 dB, floating point 2.029 dB, about 0.02 dB statistical uncertainty) | `make model` |
-| BER 1e-4 reached, K = 2,048, rate 1/2, inner code (1 + D^2)/(1 + D + D^2), large build, fixed point | reaches 1e-4 | at 14.17 dB (points near 1e-4 hold 0 to 4 frame errors in 576 to 672 frames) | `make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5,14 --max-bits 1.2e6"`, then `--points 14.5 --max-bits 1.1e6 --include` with the first run's `curves.txt` |
-| Fixed-point loss at a BER of 1e-4, same code | 0.1 dB | 0.53 dB (fixed point 14.17 dB, floating point 13.63 dB), missed | same runs |
-| Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | reported | 0.57 dB (whole frame 13.60 dB) | same runs |
-| Relock at the next marker after a slip of 1 to 7 symbols, at Eb/N0 = 2.02 dB | 99 % of trials | 100.00 % of 1,000 trials | `make test BUILD=small TEST=sync_slip SEED=11` |
-| Cycles from an abort, bus error or parity error to the completion and the next fetch | 256 | at most 163 in the control-path error tests, 51 to 195 in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
-| Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
-| Mutants | 30 killed or proved equivalent, at most 2 waived | 27 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
+| Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | 0.001 dB (fixed point 2.024 dB, floating point 2.023 dB, from points at 2.00 and 2.05 dB with 7 to 16 frame errors each) | `make model MODEL_ARGS="--workers 2"` |
+| Reference check, information bits and errors per point | at least 1,000,000 bits and 100 errors | 2,162,688 bits with 320 fixed-point and 263 floating-point errors at 2.00 dB, 1,572,864 bits with 102 and 125 errors at 2.05 dB (the two points of the 1e-4 crossing) | `make model MODEL_ARGS="--workers 2"` |
+| BER 1e-4 reached, K = 2,048, rate 1/2, inner code (1 + D^2)/(1 + D + D^2), large build, fixed point | none set | at 14.17 dB (points near 1e-4 hold 0 to 4 frame errors in 576 to 672 frames), on an earlier tree with the same decoder model | `make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5,14 --max-bits 1.2e6"`, then `--points 14.5 --max-bits 1.1e6 --include` with the first run's `curves.txt` |
+| Fixed-point loss at a BER of 1e-4, same code | 0.1 dB | 0.53 dB (fixed point 14.17 dB, floating point 13.63 dB), missed, on the same earlier tree | same runs |
+| Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | none set | 0.57 dB (whole frame 13.60 dB), on the same earlier tree | same runs |
+| Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | the synchronizer loses at most the damaged frame and relocks at the next marker in 99% of trials, measured at the signal-to-noise ratio where the model's BER is 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB, the fixed-point model's 1e-4 point above | `make test BUILD=small TEST=sync_slip SEED=11` |
+| Bounded recovery, cycles from an abort, an AXI error response or a parity error to the completion write and the next descriptor fetch | a completion is written and the subsystem is ready again within 256 cycles | at most 163 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
+| Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded, in the last CI run, on an earlier tree with the same RTL and proofs | `make formal` |
+| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 16 in control logic and 14 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason, in the last CI run, on an earlier tree with the same RTL, mutant table and unit tests | `make mutants` |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.040 ns, large build 5.219 ns (before the register file change, see Synthesis and timing), no failing path | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 394,174 cells (6.09 mm^2) and 22 macros (2.93 mm^2); large build 1,348,666 cells (20.27 mm^2) and 50 macros (3.02 mm^2), before the register file change | `make synth BUILD=small`, `make synth BUILD=large` |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,265 of 3,307), 98.1 % of branches (1,783 of 1,817); small 98.8 % and 98.1 % (3,268 and 1,783); every listed cover point hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
-| CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | 30 minutes on 8 cores | 22 min 53 s on 8 cores, with 123 minutes of user and 11 minutes of system CPU time, while two unit layouts shared the machine for its first part. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run` |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,265 of 3,307), 98.1 % of branches (1,783 of 1,817); small 98.8 % of lines (3,268 of 3,307), 98.1 % of branches (1,783 of 1,817); 80 of the 80 listed cover points hit on each build. From the last CI run, on an earlier tree with the same RTL and an earlier top-level testbench | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
+| CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | measured in the last CI run, on an earlier tree: 22 min 53 s on 8 cores, with 123 minutes of user and 11 minutes of system CPU time, while two unit layouts shared the machine for its first part. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
 | Routed units, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | AXI manager, QPP generator, output calculation and metric manager: every net routed, no router DRC violation, worst setup slack 1.450 ns (metric manager, slow corner) and worst hold slack 0.083 ns over both corners; the output packer unfinished and the other units not run, see known issues | `make pnr DESIGN=<unit>`, `python3 scripts/pnr_table.py` |
-| Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
-| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
+| Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues, on an earlier tree | `make synth BUILD=small`, then `make gate-sim` |
+| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known, on an earlier tree | `make synth BUILD=small`, then `make gate-reset` |
 
 ## Known issues
 
