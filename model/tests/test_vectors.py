@@ -9,7 +9,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from rsc_model import codes, decoder, encoder, qpp, siso, vectors  # noqa: E402
 
-BUILD = os.environ.get("RSC_MODEL_BUILD", "/work/build/model")
+REPO = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..")
+BUILD = os.environ.get("RSC_MODEL_BUILD", os.path.join(REPO, "build", "model"))
 
 
 def read_cfg(path):
