@@ -91,6 +91,11 @@ DIE_SIDE_rsc_ingress_pnr = 200
 # SISO engine sub-units
 DIE_SIDE_rsc_output_calc = 240
 
+# SRAM macro units
+# The LLR store's 32 macros fill 69 % of its core. The macro placer needed a 1,700 um die and
+# scattered the banks, so a grid of four rows with the pins facing a channel is fixed instead.
+DIE_SIDE_rsc_llr_store_pnr = 1560
+
 # The job engine's die is set by its 17,394 port bits, with the pins one track apart on every
 # signal layer of all four edges
 DIE_SIDE_rsc_job_engine_pnr = 1240
@@ -108,6 +113,8 @@ export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),35)
 endif
 export PLACE_DENSITY ?= $(or $(PLACE_DENSITY_$(DESIGN_NAME)),0.6)
 export MACRO_PLACE_HALO ?= $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),40 40)
+# Fixed macro locations, for a unit that has a file of them
+export MACRO_PLACEMENT_TCL = $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_macros.tcl)
 
 # The power ring ends 16.5 um outside the core, and with less than 20 um to the die edge its
 # Metal3 vias come too close to the pins on the left and right edges
