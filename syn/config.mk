@@ -96,6 +96,10 @@ DIE_SIDE_rsc_output_calc = 240
 # scattered the banks, so a grid of four rows with the pins facing a channel is fixed instead.
 DIE_SIDE_rsc_llr_store_pnr = 1560
 
+# The iteration controller's 249,357 cells, most of them decision memory flops, fill about 35 %
+# of a 3,540 um die beside its 16 macros, which sit in two rows along the bottom and top.
+DIE_SIDE_rsc_iter_ctrl_pnr = 3540
+
 # The job engine's die is set by its 17,394 port bits, with the pins one track apart on every
 # signal layer of all four edges
 DIE_SIDE_rsc_job_engine_pnr = 1240
