@@ -73,13 +73,11 @@ HOLD_SLACK_MARGIN_rsc_ingress_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_ingress_pnr = 100
 
 # Per-unit die and density
-# The pins sit two tracks apart, about 4.4 per um of die side, so the encoder's 3,301 port bits
-# set its die. The output packer's pins would fit 600 um, but 800 um keeps its 14,638 cells near
-# 35 % utilization. The QPP generator stalled in detailed routing at 77 % in a 200 um die, and
-# the frame synchronizer at 37 % utilization.
+# The pins sit two tracks apart, about 4.4 per um of die side. The output packer's pins would
+# fit 600 um, but 800 um keeps its 14,638 cells near 35 % utilization. The QPP generator stalled
+# in detailed routing at 77 % in a 200 um die, and the frame synchronizer at 37 % utilization.
 DIE_SIDE_rsc_qpp_gen_pnr = 280
 DIE_SIDE_rsc_out_packer_pnr = 800
-DIE_SIDE_rsc_encoder_pnr = 800
 CORE_UTILIZATION_rsc_frame_sync_pnr = 30
 PLACE_DENSITY_rsc_frame_sync_pnr = 0.45
 
@@ -95,6 +93,10 @@ DIE_SIDE_rsc_output_calc = 240
 # The LLR store's 32 macros fill 69 % of its core. The macro placer needed a 1,700 um die and
 # scattered the banks, so a grid of four rows with the pins facing a channel is fixed instead.
 DIE_SIDE_rsc_llr_store_pnr = 1560
+
+# The encoder's 3,301 port bits fit 800 um, but there its cells filled 57 % of the core left by
+# its two macros after placement, and 940 um brings them near 35 %.
+DIE_SIDE_rsc_encoder_pnr = 940
 
 # The iteration controller's 249,357 cells, most of them decision memory flops, fill about 35 %
 # of a 3,540 um die beside its 16 macros, which sit in two rows along the bottom and top.
