@@ -35,7 +35,7 @@ help:
 	@echo "make model                 reference model curves"
 	@echo "make synth [BUILD=...]     synthesis to IHP SG13G2 cells, area by unit and timing at the slow corner"
 	@echo "make synth-timing          the timing step of make synth again, on its netlist"
-	@echo "make pnr [DESIGN=...]      OpenROAD flow from syn/config.mk"
+	@echo "make pnr [DESIGN=...] [PNR_STEP=place]  OpenROAD flow from syn/config.mk, whole or up to a step"
 	@echo "make formal                SymbiYosys proofs"
 	@echo "make mutants               run every enabled mutant"
 	@echo "make ci                    lint, test on both builds with coverage, coverage, elab, formal, mutants"
@@ -115,12 +115,14 @@ synth-timing:
 # Place and route with the stock flow
 DESIGN ?= rsc_top
 DESIGN_PARAMS ?= $(if $(filter rsc_top,$(DESIGN)),S 2)
+# Flow target to stop at, such as place, or the whole flow when empty
+PNR_STEP ?=
 pnr:
 	@test -f $(FLOW_HOME)/Makefile || { echo "FAIL: no OpenROAD flow at $(FLOW_HOME)"; exit 1; }
 	@echo "pnr: $(DESIGN) ($(DESIGN_PARAMS)), work folder $(OUT)/pnr/$(DESIGN)"
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		WORK_HOME=$(abspath $(OUT))/pnr/$(DESIGN) DESIGN_NAME=$(DESIGN) \
-		VERILOG_TOP_PARAMS="$(DESIGN_PARAMS)"
+		VERILOG_TOP_PARAMS="$(DESIGN_PARAMS)" $(PNR_STEP)
 
 # Gate-level checks of the small build's netlist from make synth BUILD=small
 GATE_NETLIST ?= $(OUT)/synth/small/rsc_top.v

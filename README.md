@@ -93,6 +93,13 @@ The full design is far past 40,000 cells (about 130,000 cells per SISO engine an
 
 The flow places the pins two tracks apart, on Metal2 along the top and bottom edges and on Metal3 along the left and right, which gives about 4.4 pins per micron of die side. A unit with many port bits therefore gets a die sized by its pins, such as 800 um for the 3,301 port bits of the encoder. The output packer's 2,673 port bits would fit a 600 um die, but its die is also 800 um, to keep its 14,638 cells near 35 % utilization. At 77 % in a 200 um die the QPP generator's detailed routing stalled, so its die is 280 um. The core is 20 um inside the die, because the power ring ends 16.5 um outside the core and its Metal3 vias must stay clear of the edge pins.
 
+The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.tcl`, which the flow sources before its macro placer. Every macro faces a channel of standard cells with its pins, and no macro sits within 17 um of the core edge, so the port pins are routed past them. The LLR store's 32 macros stand in four rows of eight, one column per bank, and the two rows of each buffer face each other across a 47 um channel. The encoder's two macros sit side by side in the middle of its die, and the iteration controller's 16 macros form a row along the bottom and one along the top, 100 um inside the core, with the decision memory flops between them. The macro placer (`rtl_macro_placer`) needed a 1,700 um die for the LLR store, spread each bank over the die and turned some macro pins toward the core edge. A macro edge is kept clear of the TopMetal1 straps, because a strap within the halo of the macro power grid loses its vias to the Metal1 rails (PDN-0110). The LLR store's die is set by its macros, so its cells fill only a small part of the core between them. At 800 um the encoder's cells filled 57 % of the core left by its macros after global placement, so its die is 940 um. `PNR_STEP=place` stops `make pnr` after placement, and the table gives the floorplans from such runs, which were not routed. Cells are counted after synthesis, and the cell area after global placement includes the tie cells and buffers that the flow adds.
+
+| unit | die (um) | macros | macro area (mm^2) | cells after synthesis | cell area after global placement (um^2) | utilization of the core left by the macros | measured by |
+|---|---:|---|---:|---:|---:|---:|---|
+| rsc_llr_store_pnr | 1,560 | 32 of 1024x8 | 1.581 | 2,220 | 60,483 | 8.4 % | `make pnr DESIGN=rsc_llr_store_pnr PNR_STEP=place` |
+| rsc_encoder_pnr | 940 | 2 of 1024x16 | 0.159 | 14,137 | 236,166 | 36.5 % | `make pnr DESIGN=rsc_encoder_pnr PNR_STEP=place` |
+
 After clock tree synthesis a flop that takes its data straight from an input port misses hold by up to 0.06 ns in the AXI manager and 0.24 ns in the output packer, because the clock latency and the 0.25 ns uncertainty exceed the 0.5 ns minimum input delay. Each such flop needs about one delay buffer. At a 0.2 ns margin the AXI manager ran out of buffers (RSZ-0060), so such units are repaired to a 0.1 ns margin, and the small ones also get a buffer limit of 100 %, which `syn/repair_limits.tcl` passes to the resizer. The table below checks the hold slack of the routed layout at both corners.
 
 The reliability update alone is 107,921 cells, so `rsc_rtu_pnr` lays it out at a reduced size, with 8 of the 32 stages in each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`). That is about a quarter of the unit's cells. Each of the 2 x 16 rows is a chain of identical stages. A stage takes the previous stage of the survivor and competitor rows, adds the exchange delta, compares and keeps the smaller value in a 6-bit register, and it feeds only the next stage. The reduced layout therefore holds the same register-to-register path as the full unit, and its slack applies to it. What does not scale down is the fan-out of the exchange inputs. Each bit of `xchg_delta` and `xchg_win` drives every stage of its state, 16 stages here against 64 in the engine, so the full unit needs a deeper buffer tree on those nets.
