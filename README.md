@@ -100,6 +100,8 @@ The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.t
 | rsc_llr_store_pnr | 1,560 | 32 of 1024x8 | 1.581 | 2,220 | 60,483 | 8.4 % | `make pnr DESIGN=rsc_llr_store_pnr PNR_STEP=place` |
 | rsc_encoder_pnr | 940 | 2 of 1024x16 | 0.159 | 14,137 | 236,166 | 36.5 % | `make pnr DESIGN=rsc_encoder_pnr PNR_STEP=place` |
 
+The iteration controller (3,540 um die, 16 macros of 1024x16 with 1.275 mm^2, 249,357 cells after synthesis) was run to the end of its floorplan, where its cells and the 36,090 tie cells that the flow adds fill 37.5 % of the core left by the macros. Its global placement had not finished. On a loaded machine with one thread its floorplan took 13 minutes and synthesis 8 minutes.
+
 After clock tree synthesis a flop that takes its data straight from an input port misses hold by up to 0.06 ns in the AXI manager and 0.24 ns in the output packer, because the clock latency and the 0.25 ns uncertainty exceed the 0.5 ns minimum input delay. Each such flop needs about one delay buffer. At a 0.2 ns margin the AXI manager ran out of buffers (RSZ-0060), so such units are repaired to a 0.1 ns margin, and the small ones also get a buffer limit of 100 %, which `syn/repair_limits.tcl` passes to the resizer. The table below checks the hold slack of the routed layout at both corners.
 
 The reliability update alone is 107,921 cells, so `rsc_rtu_pnr` lays it out at a reduced size, with 8 of the 32 stages in each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`). That is about a quarter of the unit's cells. Each of the 2 x 16 rows is a chain of identical stages. A stage takes the previous stage of the survivor and competitor rows, adds the exchange delta, compares and keeps the smaller value in a 6-bit register, and it feeds only the next stage. The reduced layout therefore holds the same register-to-register path as the full unit, and its slack applies to it. What does not scale down is the fan-out of the exchange inputs. Each bit of `xchg_delta` and `xchg_win` drives every stage of its state, 16 stages here against 64 in the engine, so the full unit needs a deeper buffer tree on those nets.
