@@ -34,12 +34,15 @@ SRAM_MACROS = \
 SRAM_DIR = $(FLOW_HOME)/platforms/$(PLATFORM)
 
 # The macro liberty files give max_capacitance in farads under a pF unit, which the resizer
-# rejects as zero. The flow reads copies with the value in pF, made in the work folder.
+# rejects as zero. The flow reads copies with the value in pF, made in the work folder. A copy
+# is replaced only when it changes, because the flow reads this file for every step and a newer
+# liberty file makes it run synthesis again.
 SRAM_LIB_DIR := $(or $(WORK_HOME),$(REPO_ROOT)/build/pnr)/sram_lib
 SRAM_LIB_COPIES := $(shell mkdir -p $(SRAM_LIB_DIR) && \
   for lib in $(SRAM_DIR)/lib/RM_IHPSG13_1P_*.lib; do \
-    sed 's/max_capacitance  : "6.4e-14"/max_capacitance  : 0.064/' $$lib \
-      > $(SRAM_LIB_DIR)/$$(basename $$lib); \
+    copy=$(SRAM_LIB_DIR)/$$(basename $$lib); \
+    sed 's/max_capacitance  : "6.4e-14"/max_capacitance  : 0.064/' $$lib > $$copy.new; \
+    if cmp -s $$copy.new $$copy; then rm $$copy.new; else mv $$copy.new $$copy; fi; \
   done)
 
 export ADDITIONAL_LEFS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
@@ -70,13 +73,11 @@ HOLD_SLACK_MARGIN_rsc_ingress_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_ingress_pnr = 100
 
 # Per-unit die and density
-# The pins sit two tracks apart, about 4.4 per um of die side, so the encoder's 3,301 port bits
-# set its die. The output packer's pins would fit 600 um, but 800 um keeps its 14,638 cells near
-# 35 % utilization. The QPP generator stalled in detailed routing at 77 % in a 200 um die, and
-# the frame synchronizer at 37 % utilization.
+# The pins sit two tracks apart, about 4.4 per um of die side. The output packer's pins would
+# fit 600 um, but 800 um keeps its 14,638 cells near 35 % utilization. The QPP generator stalled
+# in detailed routing at 77 % in a 200 um die, and the frame synchronizer at 37 % utilization.
 DIE_SIDE_rsc_qpp_gen_pnr = 280
 DIE_SIDE_rsc_out_packer_pnr = 800
-DIE_SIDE_rsc_encoder_pnr = 800
 CORE_UTILIZATION_rsc_frame_sync_pnr = 30
 PLACE_DENSITY_rsc_frame_sync_pnr = 0.45
 
@@ -87,6 +88,19 @@ DIE_SIDE_rsc_ingress_pnr = 200
 
 # SISO engine sub-units
 DIE_SIDE_rsc_output_calc = 240
+
+# SRAM macro units
+# The LLR store's 32 macros fill 69 % of its core. The macro placer needed a 1,700 um die and
+# scattered the banks, so a grid of four rows with the pins facing a channel is fixed instead.
+DIE_SIDE_rsc_llr_store_pnr = 1560
+
+# The encoder's 3,301 port bits fit 800 um, but there its cells filled 57 % of the core left by
+# its two macros after placement, and 940 um brings them near 35 %.
+DIE_SIDE_rsc_encoder_pnr = 940
+
+# The iteration controller's 249,357 cells, most of them decision memory flops, fill 37.5 % of
+# the core left by its 16 macros at 3,540 um, with the macros in rows along the bottom and top.
+DIE_SIDE_rsc_iter_ctrl_pnr = 3540
 
 # The job engine's die is set by its 17,394 port bits, with the pins one track apart on every
 # signal layer of all four edges
@@ -105,6 +119,8 @@ export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),35)
 endif
 export PLACE_DENSITY ?= $(or $(PLACE_DENSITY_$(DESIGN_NAME)),0.6)
 export MACRO_PLACE_HALO ?= $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),40 40)
+# Fixed macro locations, for a unit that has a file of them
+export MACRO_PLACEMENT_TCL = $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_macros.tcl)
 
 # The power ring ends 16.5 um outside the core, and with less than 20 um to the die edge its
 # Metal3 vias come too close to the pins on the left and right edges
