@@ -34,12 +34,14 @@ SRAM_MACROS = \
 SRAM_DIR = $(FLOW_HOME)/platforms/$(PLATFORM)
 
 # The macro liberty files give max_capacitance in farads under a pF unit, which the resizer
-# rejects as zero. The flow reads copies with the value in pF, made in the work folder.
+# rejects as zero. The flow reads copies with the value in pF, made in the work folder. A copy
+# is replaced only when it changes, because a newer library restarts the flow from synthesis.
 SRAM_LIB_DIR := $(or $(WORK_HOME),$(REPO_ROOT)/build/pnr)/sram_lib
 SRAM_LIB_COPIES := $(shell mkdir -p $(SRAM_LIB_DIR) && \
   for lib in $(SRAM_DIR)/lib/RM_IHPSG13_1P_*.lib; do \
-    sed 's/max_capacitance  : "6.4e-14"/max_capacitance  : 0.064/' $$lib \
-      > $(SRAM_LIB_DIR)/$$(basename $$lib); \
+    copy=$(SRAM_LIB_DIR)/$$(basename $$lib); \
+    sed 's/max_capacitance  : "6.4e-14"/max_capacitance  : 0.064/' $$lib > $$copy.new; \
+    if cmp -s $$copy.new $$copy; then rm $$copy.new; else mv $$copy.new $$copy; fi; \
   done)
 
 export ADDITIONAL_LEFS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
