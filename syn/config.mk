@@ -70,6 +70,8 @@ HOLD_SLACK_MARGIN_rsc_encoder_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_encoder_pnr = 100
 HOLD_SLACK_MARGIN_rsc_ingress_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_ingress_pnr = 100
+HOLD_SLACK_MARGIN_rsc_htu = 0.1
+REPAIR_BUFFER_PERCENT_rsc_htu = 100
 
 # Per-unit die and density
 # The pins sit two tracks apart, about 4.4 per um of die side, so the encoder's 3,301 port bits
