@@ -81,6 +81,8 @@ REPAIR_BUFFER_PERCENT_rsc_htu = 100
 DIE_SIDE_rsc_qpp_gen_pnr = 280
 DIE_SIDE_rsc_out_packer_pnr = 800
 DIE_SIDE_rsc_encoder_pnr = 800
+PLACE_DENSITY_rsc_out_packer_pnr = 0.4
+GRT_LAYER_ADJUSTMENT_rsc_out_packer_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 CORE_UTILIZATION_rsc_frame_sync_pnr = 30
 PLACE_DENSITY_rsc_frame_sync_pnr = 0.45
 
@@ -108,6 +110,13 @@ else
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),35)
 endif
 export PLACE_DENSITY ?= $(or $(PLACE_DENSITY_$(DESIGN_NAME)),0.6)
+
+# Global routing capacity
+# The platform holds back 5 % of every routing layer. A unit whose detailed routing starts with
+# many Metal2 shorts gets more held back on Metal2 and Metal3, so that long wires go up to Metal4
+# and Metal5, which are otherwise nearly empty.
+export FASTROUTE_TCL = $(REPO_ROOT)/syn/fastroute.tcl
+export GRT_LAYER_ADJUSTMENT = $(or $(GRT_LAYER_ADJUSTMENT_$(DESIGN_NAME)),Metal2-Metal5 0.05)
 export MACRO_PLACE_HALO ?= $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),40 40)
 
 # The power ring ends 16.5 um outside the core, and with less than 20 um to the die edge its
