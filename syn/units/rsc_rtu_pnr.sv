@@ -3,8 +3,8 @@
 module rsc_rtu_pnr
   import rsc_pkg::*;
 #(
-    // Stages per row, a quarter of the engine's
-    parameter int unsigned DEPTH = 8
+    // Stages per row, an eighth of the engine's
+    parameter int unsigned DEPTH = 4
 ) (
     input logic clk,
 

@@ -95,7 +95,7 @@ The flow places the pins two tracks apart, on Metal2 along the top and bottom ed
 
 After clock tree synthesis a flop that takes its data straight from an input port misses hold by up to 0.06 ns in the AXI manager and 0.24 ns in the output packer, because the clock latency and the 0.25 ns uncertainty exceed the 0.5 ns minimum input delay. Each such flop needs about one delay buffer. At a 0.2 ns margin the AXI manager ran out of buffers (RSZ-0060), so such units are repaired to a 0.1 ns margin, and the small ones also get a buffer limit of 100 %, which `syn/repair_limits.tcl` passes to the resizer. The table below checks the hold slack of the routed layout at both corners.
 
-The reliability update alone is 107,921 cells, so `rsc_rtu_pnr` lays it out at a reduced size, with 8 of the 32 stages in each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`). That is about a quarter of the unit's cells. Each of the 2 x 16 rows is a chain of identical stages. A stage takes the previous stage of the survivor and competitor rows, adds the exchange delta, compares and keeps the smaller value in a 6-bit register, and it feeds only the next stage. The reduced layout therefore holds the same register-to-register path as the full unit, and its slack applies to it. What does not scale down is the fan-out of the exchange inputs. Each bit of `xchg_delta` and `xchg_win` drives every stage of its state, 16 stages here against 64 in the engine, so the full unit needs a deeper buffer tree on those nets.
+The reliability update alone is 107,921 cells, so `rsc_rtu_pnr` lays it out at a reduced size, with 4 of the 32 stages in each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`). That is about an eighth of the unit's cells. Each of the 2 x 16 rows is a chain of identical stages. A stage takes the previous stage of the survivor and competitor rows, adds the exchange delta, compares and keeps the smaller value in a 6-bit register, and it feeds only the next stage. The reduced layout therefore holds the same register-to-register path as the full unit, and its slack applies to it. What does not scale down is the fan-out of the exchange inputs. Each bit of `xchg_delta` and `xchg_win` drives every stage of its state, 8 stages here against 64 in the engine, so the full unit needs a deeper buffer tree on those nets.
 
 The job engine's layout top has 17,394 port bits, most of them the configuration of all four slots, so its die is set by the pin count rather than by the cells. The pins are placed one track apart on Metal2 to Metal5 on all four edges, and the die is a 1,240 um square to hold them (`DIE_SIDE_rsc_job_engine_pnr` in `syn/config.mk`). The register file (61,359 cells in the large build, 11,149 port bits at its layout top) is past 40,000 cells. It cannot be laid out by its sub-units, because most of its flops hold the configuration and derived values of the four slots (each with its 2,048-bit CRC column matrix) in `rsc_regfile` itself, outside `rsc_slot_commit`, the two `rsc_trellis_commit` instances and `rsc_regfile_stats`. Its size is set by the number of slots (`NUM_SLOTS` in the package), so it is to be laid out at a reduced number of slots once that is a parameter of the unit.
 
