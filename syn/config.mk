@@ -71,6 +71,8 @@ HOLD_SLACK_MARGIN_rsc_encoder_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_encoder_pnr = 100
 HOLD_SLACK_MARGIN_rsc_ingress_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_ingress_pnr = 100
+HOLD_SLACK_MARGIN_rsc_htu = 0.1
+REPAIR_BUFFER_PERCENT_rsc_htu = 100
 
 # Per-unit die and density
 # The pins sit two tracks apart, about 4.4 per um of die side. The output packer's pins would
@@ -78,6 +80,8 @@ REPAIR_BUFFER_PERCENT_rsc_ingress_pnr = 100
 # in detailed routing at 77 % in a 200 um die, and the frame synchronizer at 37 % utilization.
 DIE_SIDE_rsc_qpp_gen_pnr = 280
 DIE_SIDE_rsc_out_packer_pnr = 800
+PLACE_DENSITY_rsc_out_packer_pnr = 0.4
+GRT_LAYER_ADJUSTMENT_rsc_out_packer_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 CORE_UTILIZATION_rsc_frame_sync_pnr = 30
 PLACE_DENSITY_rsc_frame_sync_pnr = 0.45
 
@@ -118,6 +122,13 @@ else
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),35)
 endif
 export PLACE_DENSITY ?= $(or $(PLACE_DENSITY_$(DESIGN_NAME)),0.6)
+
+# Global routing capacity
+# The platform holds back 5 % of every routing layer. A unit whose detailed routing starts with
+# many Metal2 shorts gets more held back on Metal2 and Metal3, so that long wires go up to Metal4
+# and Metal5, which are otherwise nearly empty.
+export FASTROUTE_TCL = $(REPO_ROOT)/syn/fastroute.tcl
+export GRT_LAYER_ADJUSTMENT = $(or $(GRT_LAYER_ADJUSTMENT_$(DESIGN_NAME)),Metal2-Metal5 0.05)
 export MACRO_PLACE_HALO ?= $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),40 40)
 # Fixed macro locations, for a unit that has a file of them
 export MACRO_PLACEMENT_TCL = $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_macros.tcl)
