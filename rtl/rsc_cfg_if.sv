@@ -2,12 +2,14 @@
 
 interface rsc_cfg_if
   import rsc_pkg::*;
-();
+#(
+    parameter int unsigned SLOTS = NUM_SLOTS
+) ();
 
   logic enable;
-  logic [NUM_SLOTS-1:0] slot_committed;
-  slot_cfg_t [NUM_SLOTS-1:0] slot_cfg;
-  slot_derived_t [NUM_SLOTS-1:0] slot_der;
+  logic [SLOTS-1:0] slot_committed;
+  slot_cfg_t [SLOTS-1:0] slot_cfg;
+  slot_derived_t [SLOTS-1:0] slot_der;
   trellis_t trellis_outer;
   trellis_t trellis_inner;
 

@@ -3,7 +3,8 @@
 module rsc_regfile
   import rsc_pkg::*;
 #(
-    parameter int unsigned S = 8
+    parameter int unsigned S     = 8,
+    parameter int unsigned SLOTS = NUM_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,7 @@ module rsc_regfile
   localparam int unsigned ROW_W = $clog2(EDGES_MAX);
   localparam int unsigned COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
   localparam int unsigned LEVEL_W = $clog2(ERR_LOG_DEPTH + 1);
+  localparam int unsigned SLOT_INDEX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam logic [APB_ADDR_W-1:0] SLOT_REGION = 12'h100;
   localparam logic [APB_ADDR_W-1:0] TABLE_REGION = 12'h200;
   localparam logic [APB_ADDR_W-1:0] STAT_RX_BASE = REG_STAT_FRAMES;
@@ -107,14 +109,14 @@ module rsc_regfile
   logic [SYNC_MISS_W-1:0] flywheel;
 
   // Slots
-  slot_cfg_t [NUM_SLOTS-1:0] slot_shadow;
-  slot_cfg_t [NUM_SLOTS-1:0] slot_active;
-  slot_derived_t [NUM_SLOTS-1:0] slot_derived;
-  logic [NUM_SLOTS-1:0] slot_committed;
-  logic [NUM_SLOTS-1:0] slot_request;
-  logic [NUM_SLOTS-1:0] slot_busy;
+  slot_cfg_t [SLOTS-1:0] slot_shadow;
+  slot_cfg_t [SLOTS-1:0] slot_active;
+  slot_derived_t [SLOTS-1:0] slot_derived;
+  logic [SLOTS-1:0] slot_committed;
+  logic [SLOTS-1:0] slot_request;
+  logic [SLOTS-1:0] slot_busy;
   logic commit_running;
-  logic [SLOT_W-1:0] commit_slot;
+  logic [SLOT_INDEX_W-1:0] commit_slot;
   logic commit_start;
   logic commit_done;
   slot_derived_t commit_result;
@@ -153,14 +155,14 @@ module rsc_regfile
   logic writable;
   logic blocked;
   logic value_bad;
-  logic [SLOT_W-1:0] sel_slot;
+  logic [SLOT_INDEX_W-1:0] sel_slot;
   logic [ROW_W-1:0] sel_row;
   logic [COUNTER_INDEX_W-1:0] sel_counter;
   logic [APB_ADDR_W-1:0] slot_offset;
 
   always_comb begin
     sel = SEL_NONE;
-    sel_slot = apb_paddr[7:6];
+    sel_slot = SLOT_INDEX_W'(apb_paddr[7:6]);
     sel_row = apb_paddr[6:2];
     sel_counter = '0;
     slot_offset = {6'd0, apb_paddr[5:0]};
@@ -202,7 +204,8 @@ module rsc_regfile
       default: sel = SEL_NONE;
     endcase
 
-    if ((apb_paddr & ~12'h0FF) == SLOT_REGION) begin
+    // Leave out the registers of slots past SLOTS, which only a reduced layout has
+    if ((apb_paddr & ~12'h0FF) == SLOT_REGION && 32'(apb_paddr[7:6]) < SLOTS) begin
       case (slot_offset)
         SLOT_OFS_K: sel = SEL_SLOT_K;
         SLOT_OFS_PUNCT: sel = SEL_SLOT_PUNCT;
@@ -260,6 +263,7 @@ module rsc_regfile
     case (sel)
       SEL_SQ_TAIL: value_bad = ((apb_pwdata >> sq_log2) != '0);
       SEL_CQ_HEAD: value_bad = ((apb_pwdata >> cq_log2) != '0);
+      SEL_RX_SLOT: value_bad = (32'(apb_pwdata[SLOT_W-1:0]) >= SLOTS);
       default: value_bad = 1'b0;
     endcase
   end
@@ -282,7 +286,7 @@ module rsc_regfile
       SEL_STATUS: begin
         read_value[STATUS_BUSY] = job_active;
         read_value[STATUS_HALTED] = job.halted;
-        read_value[STATUS_SLOT_BUSY+:NUM_SLOTS] = slot_busy;
+        read_value[STATUS_SLOT_BUSY+:SLOTS] = slot_busy;
         read_value[STATUS_OUTER_PENDING] = outer_pending;
         read_value[STATUS_INNER_PENDING] = inner_pending;
         read_value[STATUS_SYNC_STATE+:SYNC_STATE_W] = rx.sync_state;
@@ -368,7 +372,7 @@ module rsc_regfile
   logic error_next;
   logic error_q;
   sel_e sel_q;
-  logic [SLOT_W-1:0] slot_q;
+  logic [SLOT_INDEX_W-1:0] slot_q;
   logic [ROW_W-1:0] row_q;
   logic [COUNTER_INDEX_W-1:0] counter_q;
   logic [APB_DATA_W-1:0] read_q;
@@ -423,8 +427,8 @@ module rsc_regfile
   end
 
   always_comb begin
-    for (int n = 0; n < NUM_SLOTS; n++) begin
-      slot_busy[n] = slot_request[n] || (commit_running && (commit_slot == SLOT_W'(n)));
+    for (int n = 0; n < SLOTS; n++) begin
+      slot_busy[n] = slot_request[n] || (commit_running && (commit_slot == SLOT_INDEX_W'(n)));
     end
   end
 
@@ -549,14 +553,14 @@ module rsc_regfile
   end
 
   // Slot commits, one engine taking requests lowest slot first
-  logic [SLOT_W-1:0] next_slot;
+  logic [SLOT_INDEX_W-1:0] next_slot;
   slot_cfg_t commit_cfg;
   logic [CRC_MAX_W-1:0] poly_mask;
 
   always_comb begin
     next_slot = '0;
-    for (int n = NUM_SLOTS - 1; n >= 0; n--) begin
-      if (slot_request[n]) next_slot = SLOT_W'(n);
+    for (int n = SLOTS - 1; n >= 0; n--) begin
+      if (slot_request[n]) next_slot = SLOT_INDEX_W'(n);
     end
     commit_cfg = slot_shadow[commit_slot];
     case (commit_cfg.crc_len)
@@ -574,7 +578,7 @@ module rsc_regfile
       commit_slot <= '0;
       slot_active <= '0;
       // Keep the CRC columns through reset, because a job reads them only from a committed slot
-      for (int n = 0; n < NUM_SLOTS; n++) begin
+      for (int n = 0; n < SLOTS; n++) begin
         slot_derived[n] <= '{crc_cols: slot_derived[n].crc_cols, default: '0};
       end
       slot_committed <= '0;
@@ -583,9 +587,9 @@ module rsc_regfile
         commit_running <= 1'b1;
         commit_slot <= next_slot;
       end
-      for (int n = 0; n < NUM_SLOTS; n++) begin
-        if (commit_start && next_slot == SLOT_W'(n)) slot_request[n] <= 1'b0;
-        if (hit(SEL_SLOT_COMMIT) && wdata[0] && slot_q == SLOT_W'(n)) slot_request[n] <= 1'b1;
+      for (int n = 0; n < SLOTS; n++) begin
+        if (commit_start && next_slot == SLOT_INDEX_W'(n)) slot_request[n] <= 1'b0;
+        if (hit(SEL_SLOT_COMMIT) && wdata[0] && slot_q == SLOT_INDEX_W'(n)) slot_request[n] <= 1'b1;
       end
       if (commit_done) begin
         commit_running <= 1'b0;
@@ -701,11 +705,11 @@ module rsc_regfile
   );
 
   // Drive lanes S and up as zero, as the commit engine leaves them, so that their flops drop out
-  slot_derived_t [NUM_SLOTS-1:0] slot_der_out;
+  slot_derived_t [SLOTS-1:0] slot_der_out;
 
   always_comb begin
     slot_der_out = slot_derived;
-    for (int n = 0; n < NUM_SLOTS; n++) begin
+    for (int n = 0; n < SLOTS; n++) begin
       for (int t = S; t < S_MAX; t++) begin
         slot_der_out[n].qpp_bank_pi[t] = '0;
         slot_der_out[n].qpp_bank_delta[t] = '0;
@@ -737,6 +741,10 @@ module rsc_regfile
   assign job.halt_clear = halt_clear_pulse;
 
   // Receive path configuration, registered
+  logic [SLOT_INDEX_W-1:0] rx_index;
+
+  assign rx_index = SLOT_INDEX_W'(rx_slot);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rx.rx_enable <= 1'b0;
@@ -757,11 +765,11 @@ module rsc_regfile
       rx.ch_enable <= rx_chan_enable;
       rx.ch_weight <= rx_weight;
       rx.rx_slot <= rx_slot;
-      rx.rx_generation <= slot_derived[rx_slot].generation;
-      rx.rx_slot_valid <= slot_committed[rx_slot] && slot_derived[rx_slot].valid
-          && slot_derived[rx_slot].s_divides_n;
-      rx.rx_n <= slot_derived[rx_slot].n;
-      rx.rx_w <= slot_derived[rx_slot].w;
+      rx.rx_generation <= slot_derived[rx_index].generation;
+      rx.rx_slot_valid <= slot_committed[rx_index] && slot_derived[rx_index].valid
+          && slot_derived[rx_index].s_divides_n;
+      rx.rx_n <= slot_derived[rx_index].n;
+      rx.rx_w <= slot_derived[rx_index].w;
       rx.marker <= marker;
       rx.thresh_acquire <= thresh_acquire;
       rx.thresh_track <= thresh_track;

@@ -2,7 +2,9 @@
 
 module rsc_regfile_chk
   import rsc_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = NUM_SLOTS
+) (
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    apb_psel,
@@ -15,10 +17,10 @@ module rsc_regfile_chk
     input logic                                    apb_pslverr,
     input logic                                    irq,
     input logic                                    job_active,
-    input logic      [              NUM_SLOTS-1:0] slot_busy,
-    input slot_cfg_t [              NUM_SLOTS-1:0] slot_shadow,
-    input slot_cfg_t [              NUM_SLOTS-1:0] slot_active,
-    input logic      [              NUM_SLOTS-1:0] slot_committed,
+    input logic      [                  SLOTS-1:0] slot_busy,
+    input slot_cfg_t [                  SLOTS-1:0] slot_shadow,
+    input slot_cfg_t [                  SLOTS-1:0] slot_active,
+    input logic      [                  SLOTS-1:0] slot_committed,
     input logic                                    outer_pending,
     input logic                                    inner_pending,
     input logic                                    outer_load,
@@ -73,9 +75,9 @@ module rsc_regfile_chk
   else $error("pslverr outside an access phase");
 
   // Previous state of the commits
-  logic [NUM_SLOTS-1:0] slot_busy_q;
-  slot_cfg_t [NUM_SLOTS-1:0] slot_shadow_q;
-  slot_cfg_t [NUM_SLOTS-1:0] slot_active_q;
+  logic [SLOTS-1:0] slot_busy_q;
+  slot_cfg_t [SLOTS-1:0] slot_shadow_q;
+  slot_cfg_t [SLOTS-1:0] slot_active_q;
   logic outer_pending_q;
   logic inner_pending_q;
   edge_t [EDGES_MAX-1:0] outer_rows_q;
@@ -98,7 +100,7 @@ module rsc_regfile_chk
   end
 
   // Shadows stay put while their commit runs
-  for (genvar n = 0; n < NUM_SLOTS; n++) begin : g_slot
+  for (genvar n = 0; n < SLOTS; n++) begin : g_slot
     logic shadow_moved;
     logic active_moved;
 
@@ -163,7 +165,9 @@ module rsc_regfile_chk
 
 endmodule
 
-bind rsc_regfile rsc_regfile_chk u_regfile_chk (
+bind rsc_regfile rsc_regfile_chk #(
+    .SLOTS(SLOTS)
+) u_regfile_chk (
     .clk(clk),
     .rst_n(rst_n),
     .apb_psel(apb_psel),
