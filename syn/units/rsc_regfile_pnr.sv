@@ -4,6 +4,8 @@ module rsc_regfile_pnr
   import rsc_pkg::*;
 #(
     parameter  int unsigned S          = S_LARGE,
+    // Slots laid out, a quarter of the product's
+    parameter  int unsigned SLOTS      = 1,
     localparam int unsigned RING_IDX_W = 16
 ) (
     input logic clk,
@@ -23,13 +25,13 @@ module rsc_regfile_pnr
     output logic                  irq,
 
     // Slot configuration
-    output logic                          cfg_enable,
-    output logic          [NUM_SLOTS-1:0] cfg_slot_committed,
-    output slot_cfg_t     [NUM_SLOTS-1:0] cfg_slot_cfg,
-    output slot_derived_t [NUM_SLOTS-1:0] cfg_slot_der,
-    output trellis_t                      cfg_trellis_outer,
-    output trellis_t                      cfg_trellis_inner,
-    input  logic                          cfg_job_active,
+    output logic                      cfg_enable,
+    output logic          [SLOTS-1:0] cfg_slot_committed,
+    output slot_cfg_t     [SLOTS-1:0] cfg_slot_cfg,
+    output slot_derived_t [SLOTS-1:0] cfg_slot_der,
+    output trellis_t                  cfg_trellis_outer,
+    output trellis_t                  cfg_trellis_inner,
+    input  logic                      cfg_job_active,
 
     // Receive path
     output logic                                          rx_enable,
@@ -78,7 +80,7 @@ module rsc_regfile_pnr
     input  logic    [AXI_ADDR_W-1:0] job_err_addr
 );
 
-  rsc_cfg_if cfg ();
+  rsc_cfg_if #(.SLOTS(SLOTS)) cfg ();
   rsc_rx_cfg_if rx ();
   rsc_job_ctl_if job ();
 
@@ -138,7 +140,8 @@ module rsc_regfile_pnr
   assign job.err_addr = job_err_addr;
 
   rsc_regfile #(
-      .S(S)
+      .S    (S),
+      .SLOTS(SLOTS)
   ) u_regfile (
       .clk        (clk),
       .rst_n      (rst_n),
