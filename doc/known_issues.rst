@@ -105,12 +105,11 @@ Implementation and sign-off
        utilization, 0.45 placement density) are in ``syn/config.mk`` but untried. An earlier frame synchronizer run at
        37 % utilization was stopped in detailed routing with thousands of violations. The LLR store (32 SRAM macros of
        1024x8) and the iteration controller (16 of 1024x16) have no settings of their own yet.
-   * - The job engine and the register file have 17,394 and 11,149 port bits at their layout tops.
-     - Both carry the slot configuration of all four slots (about 2,500 bits of derived values each). With the flow's
-       default pin spacing of two tracks on one layer per edge, the job engine needs a die side of about 3.9 mm and
-       the register file about 2.5 mm, so their die must be set by the pin count rather than by the cell area. The
-       job engine's layout places its pins one track apart on Metal2 to Metal5, which fits a 1,240 um die, and has not
-       been run.
+   * - The job engine has 17,394 port bits at its layout top.
+     - It carries the slot configuration of all four slots (about 2,500 bits of derived values each). With the flow's
+       default pin spacing of two tracks on one layer per edge, the job engine needs a die side of about 3.9 mm, so
+       its die must be set by the pin count rather than by the cell area. The job engine's layout places its pins one
+       track apart on Metal2 to Metal5, which fits a 1,240 um die, and has not been run.
    * - The gate-level testbench of ``make gate-sim`` has no bound checkers and no extrinsic monitor, and only
        ``top_desc_err`` has been run on the netlist.
      - Both bind into the RTL hierarchy, which the netlist does not have. The test checks its completions, error log,
@@ -118,12 +117,12 @@ Implementation and sign-off
        ``top_abort_iters``, ``top_cover_abort_outer`` and ``top_cover_i2o_parity`` read the RTL hierarchy and fail when
        you run them at gate level, and a model case run there has no extrinsic trace check.
    * - The hard decision traceback, the reliability update, the job engine and the register file have not been laid
-       out. ``make pnr DESIGN=rsc_htu``, ``make pnr DESIGN=rsc_rtu_pnr`` and ``make pnr DESIGN=rsc_job_engine_pnr``
-       were not run.
+       out. ``make pnr DESIGN=rsc_htu``, ``make pnr DESIGN=rsc_rtu_pnr``, ``make pnr DESIGN=rsc_job_engine_pnr`` and
+       ``make pnr DESIGN=rsc_regfile_pnr`` were not run.
      - One layout ran at a time on the shared machine, and each took more than an hour. The output calculation (1,935
        cells) took 68 minutes in ``make pnr DESIGN=rsc_output_calc``, most of it in pin access and detailed routing. The
        reliability update's layout top, which keeps 8 of the 32 stages of each row, and the job engine's die of 1,240 um
        set by its pins are configured (README, section Layout) but were not tried, so the pin placement of the job
-       engine is unchecked. The register file has no reduced layout top, because its size is set by the number of slots,
-       ``NUM_SLOTS`` in the package, which is not a parameter of the unit, and most of its flops are outside its
-       sub-units.
+       engine is unchecked. The register file's layout top keeps one of the four slots and still has 49,003 cells after
+       the flow's synthesis, past 40,000 (36,532 with the mapping of ``make synth``, which adds no buffers), because
+       the commit engine, the edge tables and the statistics do not scale with the slots (README, section Layout).

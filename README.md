@@ -97,7 +97,11 @@ After clock tree synthesis a flop that takes its data straight from an input por
 
 The reliability update alone is 107,921 cells, so `rsc_rtu_pnr` lays it out at a reduced size, with 8 of the 32 stages in each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`). That is about a quarter of the unit's cells. Each of the 2 x 16 rows is a chain of identical stages. A stage takes the previous stage of the survivor and competitor rows, adds the exchange delta, compares and keeps the smaller value in a 6-bit register, and it feeds only the next stage. The reduced layout therefore holds the same register-to-register path as the full unit, and its slack applies to it. What does not scale down is the fan-out of the exchange inputs. Each bit of `xchg_delta` and `xchg_win` drives every stage of its state, 16 stages here against 64 in the engine, so the full unit needs a deeper buffer tree on those nets.
 
-The job engine's layout top has 17,394 port bits, most of them the configuration of all four slots, so its die is set by the pin count rather than by the cells. The pins are placed one track apart on Metal2 to Metal5 on all four edges, and the die is a 1,240 um square to hold them (`DIE_SIDE_rsc_job_engine_pnr` in `syn/config.mk`). The register file (61,359 cells in the large build, 11,149 port bits at its layout top) is past 40,000 cells. It cannot be laid out by its sub-units, because most of its flops hold the configuration and derived values of the four slots (each with its 2,048-bit CRC column matrix) in `rsc_regfile` itself, outside `rsc_slot_commit`, the two `rsc_trellis_commit` instances and `rsc_regfile_stats`. Its size is set by the number of slots (`NUM_SLOTS` in the package), so it is to be laid out at a reduced number of slots once that is a parameter of the unit.
+The job engine's layout top has 17,394 port bits, most of them the configuration of all four slots, so its die is set by the pin count rather than by the cells. The pins are placed one track apart on Metal2 to Metal5 on all four edges, and the die is a 1,240 um square to hold them (`DIE_SIDE_rsc_job_engine_pnr` in `syn/config.mk`).
+
+The register file (61,359 cells in the large build) is past 40,000 cells. It cannot be laid out by its sub-units, because most of its flops hold the configuration and derived values of the four slots (each with its 2,048-bit CRC column matrix) in `rsc_regfile` itself, outside `rsc_slot_commit`, the two `rsc_trellis_commit` instances and `rsc_regfile_stats`. The unit's `SLOTS` parameter, which is `NUM_SLOTS` (4) unless set, sizes the slot registers and `rsc_cfg_if`, and `rsc_regfile_pnr` lays the unit out with one slot. The slots are identical copies. Each takes its fields from the shared write data and its active copy and derived values from the one commit engine, and its flops feed the same read-out, commit and receive slot selection, so the one slot holds the same register-to-register paths as the four. What does not scale down is the selection and the fan-out. The full unit picks one of four slots for the read data, the commit engine's input and the receive path, two levels of 2-to-1 multiplexing that the reduced unit does not have, and each bit of the write data and of the commit result loads four slots instead of one, so the full unit needs deeper buffer trees on those nets. In the reduced unit the registers of slots 1 to 3 are not mapped, so an access to them reads 0 and ends with PSLVERR, and an `RX_SLOT` write that names one of them is refused with PSLVERR.
+
+The commit engine, the edge tables with their two commits and the statistics do not scale with the slots, so one slot still leaves a large unit. The synthesis step of `make pnr DESIGN=rsc_regfile_pnr` gives 49,003 cells (0.84 mm^2), 12,248 of them buffers from the flow's ABC script, and 3,424 port bits. With two slots (`DESIGN_PARAMS="SLOTS 2"`) it gives 94,331 cells, 50,329 of them buffers. Without that buffering (Yosys with `syn/synth.tcl` as in `make synth`, with the layout top added to the file list) the reduced unit has 36,532 cells, of which the commit engine takes 12,568, the rest of `rsc_regfile` with its slot and the edge table shadows 12,708, the two table commits 6,476 and the statistics 4,780. The pins need a die side of about 780 um, well below the side of more than 1.4 mm that 35 % utilization gives these cells, so the unit has no die setting of its own.
 
 `python3 scripts/pnr_table.py --out <OUT>` reads each unit's reports under `<OUT>/pnr` and prints this table. Cells are counted after synthesis, the cell area and utilization after routing, with the buffers that the flow adds. The slack is the worst of each corner after routing, with parasitics extracted from the routed wires. A unit whose reports are incomplete, or whose layout has a negative slack, an unrouted net or a router DRC violation, still gets a row, with FAIL and the reason in its result column, and the script then exits with an error.
 
