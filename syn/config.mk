@@ -102,9 +102,9 @@ DIE_SIDE_rsc_llr_store_pnr = 1560
 # its two macros after placement, and 940 um brings them near 35 %.
 DIE_SIDE_rsc_encoder_pnr = 940
 
-# The iteration controller's 249,357 cells, most of them decision memory flops, fill 37.5 % of
-# the core left by its 16 macros at 3,540 um, with the macros in rows along the bottom and top.
-DIE_SIDE_rsc_iter_ctrl_pnr = 3540
+# At S = 2 the iteration controller's 12 macros stand in three columns that need a 1,620 um die,
+# so its cells fill only 8.2 % of the core left by them after global placement, not 35 %.
+DIE_SIDE_rsc_iter_ctrl_pnr = 1620
 
 # The job engine's die is set by its 17,394 port bits, with the pins one track apart on every
 # signal layer of all four edges

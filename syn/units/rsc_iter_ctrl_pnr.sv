@@ -3,7 +3,8 @@
 module rsc_iter_ctrl_pnr
   import rsc_pkg::*;
 #(
-    parameter  int unsigned S          = S_LARGE,
+    // Small build, whose decision memory is in macros, not in flops past the layout limit
+    parameter  int unsigned S          = S_SMALL,
     localparam int unsigned SHIFT_W    = 5,
     localparam int unsigned LANE_W     = (S > 1) ? $clog2(S) : 1,
     localparam int unsigned W_MAX      = N_MAX / S,
