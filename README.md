@@ -82,7 +82,7 @@ In the large build each decision memory bank holds 33 words of 65 bits, under th
 
 `make pnr DESIGN=<unit>_pnr` lays out one unit of the large build with the OpenROAD flow at 64 MHz. It is timed at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners against `syn/rsc.sdc`, which gives every port a maximum delay of 4.0 ns and a minimum delay of 0.5 ns. A setting that differs between units is given in `syn/config.mk` by a variable named after the layout top, such as `DIE_SIDE_rsc_encoder_pnr`.
 
-The full design is far past 40,000 cells (about 130,000 cells per SISO engine and 1.35 million for the large build, see Synthesis and timing), so `make pnr` lays it out one unit at a time from the one config in `syn/config.mk` and the one SDC in `syn/rsc.sdc`. `DESIGN` names the unit's layout top in `syn/units/`, such as `rsc_frame_sync_pnr`. Each layout top has flat ports, because the flow's frontend refuses interface ports at the top, and it sets the large build's parameters (S = 8). `DESIGN_PARAMS` overrides them, and a unit with flat ports of its own (such as `rsc_ram`) can be named directly. The SISO engine is past 40,000 cells, so it is laid out by its sub-units (`rsc_output_calc`, `rsc_metric_manager`, `rsc_htu` and `rsc_rtu_pnr`). At the end of each run `syn/final_checks.tcl` writes the worst setup and hold slack of each corner and the routed net count to `reports/.../6_final_checks.rpt`, which `scripts/pnr_table.py` reads with the flow's own reports. The table fails on a missing report or an unparsed line and on any negative slack, unrouted net or router DRC violation.
+The full design is far past 40,000 cells (about 130,000 cells per SISO engine and 1.35 million for the large build, see Synthesis and timing), so `make pnr` lays it out one unit at a time from the one config in `syn/config.mk` and the one SDC in `syn/rsc.sdc`. `DESIGN` names the unit's layout top in `syn/units/`, such as `rsc_frame_sync_pnr`. Each layout top has flat ports, because the flow's frontend refuses interface ports at the top, and it sets the large build's parameters (S = 8), apart from the iteration controller's (see below). `DESIGN_PARAMS` overrides them, and a unit with flat ports of its own (such as `rsc_ram`) can be named directly. The SISO engine is past 40,000 cells, so it is laid out by its sub-units (`rsc_output_calc`, `rsc_metric_manager`, `rsc_htu` and `rsc_rtu_pnr`). At the end of each run `syn/final_checks.tcl` writes the worst setup and hold slack of each corner and the routed net count to `reports/.../6_final_checks.rpt`, which `scripts/pnr_table.py` reads with the flow's own reports. The table fails on a missing report or an unparsed line and on any negative slack, unrouted net or router DRC violation.
 
 | variable | default | use |
 |---|---|---|
@@ -95,14 +95,15 @@ The full design is far past 40,000 cells (about 130,000 cells per SISO engine an
 
 The flow places the pins two tracks apart, on Metal2 along the top and bottom edges and on Metal3 along the left and right, which gives about 4.4 pins per micron of die side. A unit with many port bits therefore gets a die sized by its pins, such as 800 um for the 3,301 port bits of the encoder. The output packer's 2,673 port bits would fit a 600 um die, but its die is also 800 um, to keep its 14,638 cells near 35 % utilization. At 77 % in a 200 um die the QPP generator's detailed routing stalled, so its die is 280 um. The core is 20 um inside the die, because the power ring ends 16.5 um outside the core and its Metal3 vias must stay clear of the edge pins.
 
-The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.tcl`, which the flow sources before its macro placer. Every macro faces a channel of standard cells with its pins, and no macro sits within 17 um of the core edge, so the port pins are routed past them. The LLR store's 32 macros stand in four rows of eight, one column per bank, and the two rows of each buffer face each other across a 47 um channel. The encoder's two macros sit side by side in the middle of its die, and the iteration controller's 16 macros form a row along the bottom and one along the top, 100 um inside the core, with the decision memory flops between them. The macro placer (`rtl_macro_placer`) needed a 1,700 um die for the LLR store, spread each bank over the die and turned some macro pins toward the core edge. A macro edge is kept clear of the TopMetal1 straps, because a strap within the halo of the macro power grid loses its vias to the Metal1 rails (PDN-0110). The LLR store's die is set by its macros, so its cells fill only a small part of the core between them. At 800 um the encoder's cells filled 57 % of the core left by its macros after global placement, so its die is 940 um. `PNR_STEP=place` stops `make pnr` after placement, and the table gives the floorplans from such runs, which were not routed. Cells are counted after synthesis, and the cell area after global placement includes the tie cells and buffers that the flow adds.
+The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.tcl`, which the flow sources before its macro placer. Every macro faces a channel of standard cells with its pins, and no macro sits within 17 um of the core edge, so the port pins are routed past them. The LLR store's 32 macros stand in four rows of eight, one column per bank, and the two rows of each buffer face each other across a 47 um channel. The encoder's two macros sit side by side in the middle of its die. The iteration controller's 12 macros stand in three columns, with the extrinsic array macros in the outer columns, their pins toward a band of cells across the middle of the core, and the decision memory macros in facing pairs in the middle column, one pair per bank. The macro placer (`rtl_macro_placer`) needed a 1,700 um die for the LLR store, spread each bank over the die and turned some macro pins toward the core edge. A macro edge is kept clear of the TopMetal1 straps, because a strap within the halo of the macro power grid loses its vias to the Metal1 rails (PDN-0110). The dies of the LLR store and the iteration controller are set by their macros, so their cells fill only a small part of the core between them. At 800 um the encoder's cells filled 57 % of the core left by its macros after global placement, so its die is 940 um. `PNR_STEP=place` stops `make pnr` after placement, and the table gives the floorplans from such runs, which were not routed. Cells are counted after synthesis, and the cell area after global placement includes the tie cells and buffers that the flow adds.
 
 | unit | die (um) | macros | macro area (mm^2) | cells after synthesis | cell area after global placement (um^2) | utilization of the core left by the macros | measured by |
 |---|---:|---|---:|---:|---:|---:|---|
 | rsc_llr_store_pnr | 1,560 | 32 of 1024x8 | 1.581 | 2,220 | 60,483 | 8.4 % | `make pnr DESIGN=rsc_llr_store_pnr PNR_STEP=place` |
 | rsc_encoder_pnr | 940 | 2 of 1024x16 | 0.159 | 14,137 | 236,166 | 36.5 % | `make pnr DESIGN=rsc_encoder_pnr PNR_STEP=place` |
+| rsc_iter_ctrl_pnr | 1,620 | 4 of 4096x16, 8 of 256x48 | 1.597 | 3,154 | 72,962 | 8.2 % | `make pnr DESIGN=rsc_iter_ctrl_pnr PNR_STEP=place` |
 
-The iteration controller (3,540 um die, 16 macros of 1024x16 with 1.275 mm^2, 249,357 cells after synthesis) was run to the end of its floorplan, where its cells and the 36,090 tie cells that the flow adds fill 37.5 % of the core left by the macros. Its global placement had not finished. On a loaded machine with one thread its floorplan took 13 minutes and synthesis 8 minutes.
+The iteration controller is laid out at the small build's size (S = 2). In the large build (S = 8) it is 249,357 cells after synthesis, most of them decision memory flops, which is why its layout top sets S = 2, where each decision memory bank holds 129 words in two 256x48 macros and each extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its S lane flags. What does not carry over is the large build's flop decision memory and its read mux over 16 banks, which have not been laid out.
 
 After clock tree synthesis a flop that takes its data straight from an input port misses hold by up to 0.06 ns in the AXI manager and 0.24 ns in the output packer, because the clock latency and the 0.25 ns uncertainty exceed the 0.5 ns minimum input delay. Each such flop needs about one delay buffer. At a 0.2 ns margin the AXI manager ran out of buffers (RSZ-0060), so such units are repaired to a 0.1 ns margin, and the small ones also get a buffer limit of 100 %, which `syn/repair_limits.tcl` passes to the resizer. The table below checks the hold slack of the routed layout at both corners.
 
