@@ -106,7 +106,10 @@ Implementation and sign-off
        and a second detailed routing from its global route was stopped in its first iteration. The settings of the encoder (800 um die), the ingress (200 um die) and the frame synchronizer (30 %
        utilization, 0.45 placement density) are in ``syn/config.mk`` but untried. An earlier frame synchronizer run at
        37 % utilization was stopped in detailed routing with thousands of violations. The LLR store (32 SRAM macros of
-       1024x8) and the iteration controller (16 of 1024x16) have no settings of their own yet.
+       1024x8) and the iteration controller at S = 2 (12 macros) were placed but not routed. Their global placement
+       ended with GPL-0089 at a weighted routing congestion of 1.09 and 1.16 (``make pnr DESIGN=<unit>
+       PNR_STEP=place``). The large build's flop decision memory and its read mux over 16 banks have no layout,
+       because only the S = 2 controller is laid out.
    * - The job engine and the register file have 17,394 and 11,149 port bits at their layout tops.
      - Both carry the slot configuration of all four slots (about 2,500 bits of derived values each). With the flow's
        default pin spacing of two tracks on one layer per edge, the job engine needs a die side of about 3.9 mm and
