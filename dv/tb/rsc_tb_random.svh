@@ -162,7 +162,9 @@ task automatic random_phase(string folder);
       job.corrected = field[7];
       job.check_data = 1'b1;
       read_words($sformatf("%s/job%0d.hex", folder, j), job.data);
+`ifndef RSC_GATE_LEVEL
       dut.u_decoder.u_ext_mon.expect_trace(job.out_addr, case_path($sformatf("%s/trace%0d", folder, j)));
+`endif
       if (field[10] != 0) begin
         job.check_sync = 1'b1;
         job.sync_valid = 1'b1;
@@ -196,16 +198,31 @@ endtask
 
 // Report progress from the ports and the monitors, without register reads that would share the APB master
 task automatic random_progress();
+  int busy;
+  int inner_halves;
+  int outer_halves;
+
   forever begin
     wait_cycles(RANDOM_REPORT_CYCLES);
+
+    // Read the decoder's progress from the extrinsic monitor, which the netlist lacks
+    busy = -1;
+    inner_halves = -1;
+    outer_halves = -1;
+`ifndef RSC_GATE_LEVEL
+    busy = int'(dut.u_decoder.u_ext_mon.busy);
+    inner_halves = int'(dut.u_decoder.u_ext_mon.inner_halves);
+    outer_halves = int'(dut.u_decoder.u_ext_mon.outer_halves);
+`endif
+
     note($sformatf(
-         "random: %0d of %0d jobs fetched and %0d done, decoder busy %0d after %0d inner and %0d outer halves, %0d and %0d symbols sent, %0d and %0d queued, tready %b%b, %0d modulator frames",
+         "random: %0d of %0d jobs fetched and %0d done, decoder busy %0d after %0d inner and %0d outer halves (-1 at gate level), %0d and %0d symbols sent, %0d and %0d queued, tready %b%b, %0d modulator frames",
          fetch_ptr,
          jobs.size(),
          done_ptr,
-         dut.u_decoder.u_ext_mon.busy,
-         dut.u_decoder.u_ext_mon.inner_halves,
-         dut.u_decoder.u_ext_mon.outer_halves,
+         busy,
+         inner_halves,
+         outer_halves,
          src_a.sent,
          src_b.sent,
          src_a.queue.size(),
