@@ -65,13 +65,15 @@ Implementation and sign-off
      - Reason and status
    * - Timing after routing is known only for the units that ``make pnr`` has finished.
      - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. The
-       small build meets 64 MHz with 4.040 ns of setup slack and the large build with 5.219 ns, so no path was fixed
-       in the RTL. Wire delay, the reset net and hold at both corners are checked only by ``make pnr``. The units
-       laid out so far meet them (README, Layout).
+       small build meets 64 MHz with 4.075 ns of setup slack and the large build with 5.219 ns, so no path was fixed
+       in the RTL. Wire delay, the reset net and hold at both corners are checked only by ``make pnr``, and only for
+       the units whose layout has finished (README, section Layout).
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every macro read path of both builds meets timing before placement. The closest is the LLR store read into the
-       inner scheduler, with 4.040 ns of slack in the small build and 5.219 ns in the large one (``make synth``). The
-       margin left for wires is checked only after placement.
+       inner scheduler, with 4.075 ns of slack in the small build and 5.219 ns in the large one (``make synth``). The
+       margin left for wires is checked only after placement. In the routed LLR store the path from a macro to an
+       output port has 0.112 ns of setup slack at the slow corner against the 4.0 ns output delay of the layout top
+       (``make pnr DESIGN=rsc_llr_store_pnr``).
    * - The decision memory of the large build is built from flops (140,963 cells, 3.13 mm^2).
      - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit macro threshold of ``rsc_ram``. The
        smallest macro with a ready view is 64x64 (0.050 mm^2), so a bank would take two of them (32 macros, 1.62 mm^2
@@ -80,7 +82,8 @@ Implementation and sign-off
        after the clock, and the read into the output packer, which has 7.394 ns of slack from the 256x48 macros of the
        small build (``make synth BUILD=small``), would gain two levels of bank select. The mapping rule has not been
        changed, because the change must pass the large build's decoder and top-level tests first.
-   * - The register file takes 50,127 cells (1.22 mm^2) in the small build, and 63 % of its area is flops.
+   * - The register file takes 50,351 cells (1.22 mm^2) in the small build (``make synth BUILD=small``), and about
+       63 % of its area is flops.
      - 10,240 of its 15,725 flops hold CRC column matrices, one for each of the four slots and one in the commit
        engine, and the job engine latches one more for the running job. The slot matrices keep their value through
        reset, which removed their reset gates (README, section Synthesis and timing). Deriving the matrix from the

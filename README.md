@@ -54,29 +54,29 @@ Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run l
 
 ## Synthesis and timing
 
-`make synth` keeps the hierarchy, so that each unit gets its own figure and the large build fits in memory. The slang frontend gives every instance its own module, and `syn/merge_modules.py` merges the modules whose bodies are the same, so the eight SISO engines of the large build are mapped once. ABC maps each module with the flow's speed script up to its mapping step. The script's own buffering and sizing are left out, because they work from a wire-load guess and cannot see a net that crosses a module boundary. OpenROAD then buffers the high-fanout nets of the netlist without placement (`repair_design -pre_placement`), which changes no logic, and times it at the slow corner (1.08 V, 125 C) against `syn/rsc.sdc` with its 0.25 ns uncertainty. The reset is false-pathed until placement, where the flow buffers it. Wire delay is not counted, so the slack is an upper bound for the layout. The buffering adds buffers that the cell counts below leave out. `make synth` runs `make synth-netlist` (Yosys) and then `make synth-timing` (OpenROAD and the summary), which you can repeat on its own on the same netlist. The timing step runs under an address-space limit of `STA_MEMORY_GB` (12 GB unless you set it), so that on a shared machine it fails rather than pushing other runs out of memory. The large build is timed flat, in one OpenROAD run that peaked at 7.0 GB and took 70 minutes on a loaded 8-core machine.
+`make synth` keeps the hierarchy, so that each unit gets its own figure and the large build fits in memory. The slang frontend gives every instance its own module, and `syn/merge_modules.py` merges the modules whose bodies are the same, so the eight SISO engines of the large build are mapped once. ABC maps each module with the flow's speed script up to its mapping step. The script's own buffering and sizing are left out, because they work from a wire-load guess and cannot see a net that crosses a module boundary. OpenROAD then buffers the high-fanout nets of the netlist without placement (`repair_design -pre_placement`), which changes no logic, and times it at the slow corner (1.08 V, 125 C) against `syn/rsc.sdc` with its 0.25 ns uncertainty. The reset is false-pathed until placement, where the flow buffers it. Wire delay is not counted, so the slack is an upper bound for the layout. The buffering adds buffers that the cell counts below leave out. `make synth` runs `make synth-netlist` (Yosys) and then `make synth-timing` (OpenROAD and the summary), which you can repeat on its own on the same netlist. The timing step runs under an address-space limit of `STA_MEMORY_GB` (12 GB unless you set it), so that on a shared machine it fails rather than pushing other runs out of memory. The large build is timed flat, in one OpenROAD run.
 
 `scripts/synth_report.py` writes the summary to `build/synth/<BUILD>/summary.rpt` and fails the target on a missing, cut or unreadable report. It lists the cells and area of each unit, the macros, the worst setup slack of each path group, the ten worst paths and the worst setup slack into each unit. The worst path into each unit is in `unit_paths.rpt` next to it.
 
-Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. The small build's column is from the RTL of this tree, with 4.040 ns of worst setup slack. The large build's column and its 5.219 ns of worst setup slack are from the tree before the last register file change, which takes the reset off the slot CRC columns and leaves out lane flops that the small build does not use. That change removes only register file logic, whose worst path has 8.6 ns of slack, and it took the small build's register file from 69,450 cells (1.33 mm^2) to 50,127 (1.22 mm^2). On this tree `make synth-netlist BUILD=large` gives the large build's register file 53,745 cells (1.30 mm^2) and the whole design 1,340,639 cells (20.12 mm^2), and its timing step was not run again. Neither build has a failing path. Units whose RTL did not change differ by up to 1.6 % between the runs on the two trees (the small build's reliability update has 107,921 cells before the change and 109,593 after), and the cause was not looked into. `make synth-netlist` (Yosys) needs about 1.2 GB for either build and about 25 minutes for the large one.
+Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. Both columns are from the RTL of this tree (`make synth BUILD=small` and `make synth BUILD=large`). The small build has 4.075 ns of worst setup slack and the large build 5.219 ns, and neither has a failing path. Units whose RTL did not change have differed by up to 1.6 % between runs on different trees, and the cause was not looked into. `make synth-netlist` (Yosys) needs about 1.2 GB for either build and took 24 minutes for the large one, and `make synth-timing BUILD=large` peaked at 6.9 GB and took 40 minutes, both on a loaded 8-core machine.
 
 | unit | small build cells | small build area (mm^2) | large build cells | large build area (mm^2) |
 |---|---|---|---|---|
-| SISO engine, one of S | 130,697 | 1.75 | 130,099 | 1.75 |
-| metric manager | 7,471 | 0.09 | 7,493 | 0.09 |
+| SISO engine, one of S | 130,708 | 1.75 | 127,959 | 1.73 |
+| metric manager | 7,313 | 0.09 | 7,393 | 0.09 |
 | hard decision traceback | 9,222 | 0.16 | 9,222 | 0.16 |
-| reliability update | 109,593 | 1.38 | 108,973 | 1.39 |
-| output calculation | 1,733 | 0.02 | 1,733 | 0.02 |
-| decoder, all engines | 285,738 | 3.87 | 1,227,613 | 17.86 |
-| receive path | 25,592 | 0.40 | 26,453 | 0.42 |
-| job engine | 18,130 | 0.37 | 18,198 | 0.37 |
-| AXI manager | 1,998 | 0.04 | 1,998 | 0.04 |
-| register file | 50,127 | 1.22 | 62,002 | 1.38 |
-| encoder | 12,589 | 0.20 | 12,402 | 0.20 |
-| whole design | 394,174 | 6.09 | 1,348,666 | 20.27 |
+| reliability update | 109,772 | 1.38 | 106,943 | 1.36 |
+| output calculation | 1,723 | 0.02 | 1,723 | 0.02 |
+| decoder, all engines | 285,798 | 3.86 | 1,210,263 | 17.65 |
+| receive path | 24,523 | 0.39 | 25,354 | 0.41 |
+| job engine | 17,928 | 0.37 | 17,966 | 0.37 |
+| AXI manager | 1,999 | 0.04 | 1,999 | 0.04 |
+| register file | 50,351 | 1.22 | 56,759 | 1.29 |
+| encoder | 12,494 | 0.20 | 12,583 | 0.20 |
+| whole design | 393,093 | 6.08 | 1,324,924 | 19.96 |
 | SRAM macros | 22 | 2.93 | 50 | 3.02 |
 
-In the large build each decision memory bank holds 33 words of 65 bits, under the macro threshold of `rsc_ram`, so the 16 banks are flops and take 140,963 cells (3.13 mm^2) of the decoder.
+In the large build each decision memory bank holds 33 words of 65 bits, under the macro threshold of `rsc_ram`, so the 16 banks are flops. They took 140,963 cells (3.13 mm^2) of the decoder in `make synth BUILD=large` on an earlier tree with the same decision memory RTL.
 
 ## Layout
 
@@ -158,13 +158,13 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Bounded recovery, cycles from an abort, an AXI error response or a parity error to the completion write and the next descriptor fetch | a completion is written and the subsystem is ready again within 256 cycles | at most 163 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded, in the last CI run, on an earlier tree with the same RTL and proofs | `make formal` |
 | Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 16 in control logic and 14 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason, in the last CI run, on an earlier tree with the same RTL, mutant table and unit tests | `make mutants` |
-| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.040 ns, large build 5.219 ns (before the register file change, see Synthesis and timing), no failing path | `make synth BUILD=small`, `make synth BUILD=large` |
-| Area, standard cells before buffering and SRAM macros | none set | small build 394,174 cells (6.09 mm^2) and 22 macros (2.93 mm^2); large build 1,348,666 cells (20.27 mm^2) and 50 macros (3.02 mm^2), before the register file change | `make synth BUILD=small`, `make synth BUILD=large` |
+| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.075 ns, large build 5.219 ns, no failing path | `make synth BUILD=small`, `make synth BUILD=large` |
+| Area, standard cells before buffering and SRAM macros | none set | small build 393,093 cells (6.08 mm^2) and 22 macros (2.93 mm^2); large build 1,324,924 cells (19.96 mm^2) and 50 macros (3.02 mm^2) | `make synth BUILD=small`, `make synth BUILD=large` |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,265 of 3,307), 98.1 % of branches (1,783 of 1,817); small 98.8 % of lines (3,268 of 3,307), 98.1 % of branches (1,783 of 1,817); 80 of the 80 listed cover points hit on each build. From the last CI run, on an earlier tree with the same RTL and an earlier top-level testbench | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | measured in the last CI run, on an earlier tree: 22 min 53 s on 8 cores, with 123 minutes of user and 11 minutes of system CPU time, while two unit layouts shared the machine for its first part. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
 | Routed units, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | AXI manager, QPP generator, output calculation and metric manager: every net routed, no router DRC violation, worst setup slack 1.450 ns (metric manager, slow corner) and worst hold slack 0.083 ns over both corners; the output packer unfinished and the other units not run, see known issues | `make pnr DESIGN=<unit>`, `python3 scripts/pnr_table.py` |
-| Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues, on an earlier tree | `make synth BUILD=small`, then `make gate-sim` |
-| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known, on an earlier tree | `make synth BUILD=small`, then `make gate-reset` |
+| Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
+| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
 ## Known issues
 
