@@ -132,17 +132,23 @@ def table_line(unit, row, problems):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default="build", help="OUT of the make pnr runs")
+    parser.add_argument("--out", action="append",
+                        help="OUT of the make pnr runs, repeated for runs in several folders (default build)")
     parser.add_argument("units", nargs="*", help="DESIGN names, default every work folder")
     args = parser.parse_args()
+    outs = args.out or ["build"]
 
-    units = args.units
+    # Find each unit's work folder, the first OUT that holds one
+    found = {}
+    for out in outs:
+        folder = os.path.join(out, "pnr")
+        names = os.listdir(folder) if os.path.isdir(folder) else []
+        for name in sorted(names):
+            if os.path.isdir(os.path.join(folder, name)):
+                found.setdefault(name, out)
+    units = args.units or sorted(found)
     if not units:
-        folder = os.path.join(args.out, "pnr")
-        units = sorted(name for name in os.listdir(folder)
-                       if os.path.isdir(os.path.join(folder, name))) if os.path.isdir(folder) else []
-    if not units:
-        print(f"FAIL: no layouts under {args.out}/pnr")
+        print(f"FAIL: no layouts under {', '.join(outs)}")
         return 1
 
     # Read every unit, keeping a row for a unit whose reports are incomplete
@@ -152,7 +158,9 @@ def main():
     for unit in units:
         print(f"pnr_table: reading {unit}", file=sys.stderr)
         try:
-            row = unit_row(args.out, unit)
+            if unit not in found:
+                raise ReportError(f"no work folder under {', '.join(outs)}")
+            row = unit_row(found[unit], unit)
             problems = misses(row)
         except ReportError as error:
             row = None
