@@ -101,36 +101,49 @@ Implementation and sign-off
        at ``-O1`` was stopped after half an hour on it. The register file testbench has three such files of
        4.8 to 9.5 MB. Marking the testbench's larger tasks ``/*verilator no_inline_task*/`` would keep them as
        functions of their own and has not been tried.
-   * - The encoder, ingress, frame synchronizer, LLR store and iteration controller have not been laid out. They
-       were not run.
-     - The layouts ran one at a time with three threads on a shared machine at a load of 15 to 20, where a unit of
-       about 2,000 cells took 30 to 40 minutes from synthesis to the final report. The AXI manager and the QPP
-       generator meet every check (README, Layout). The output packer (14,638 cells on an 800 um die) had not finished,
-       and a second detailed routing from its global route was stopped in its first iteration. The settings of the encoder (800 um die), the ingress (200 um die) and the frame synchronizer (30 %
-       utilization, 0.45 placement density) are in ``syn/config.mk`` but untried. An earlier frame synchronizer run at
-       37 % utilization was stopped in detailed routing with thousands of violations. The LLR store (32 SRAM macros of
-       1024x8) and the iteration controller at S = 2 (12 macros) were placed but not routed. Their global placement
-       ended with GPL-0089 at a weighted routing congestion of 1.09 and 1.16 (``make pnr DESIGN=<unit>
-       PNR_STEP=place``). The large build's flop decision memory and its read mux over 16 banks have no layout,
-       because only the S = 2 controller is laid out.
-   * - The job engine has 17,394 port bits at its layout top.
-     - It carries the slot configuration of all four slots (about 2,500 bits of derived values each). With the flow's
-       default pin spacing of two tracks on one layer per edge, the job engine needs a die side of about 3.9 mm, so
-       its die must be set by the pin count rather than by the cell area. The job engine's layout places its pins one
-       track apart on Metal2 to Metal5, which fits a 1,240 um die, and has not been run.
+   * - The encoder, the reliability update, the job engine and the register file have no finished layout, so the
+       release check of ``make pnr`` is not met for them.
+     - The layouts ran four to six at a time on a shared 8-core machine, where detailed routing alone took one to three
+       hours for a unit of 10,000 to 30,000 cells. The encoder (``make pnr DESIGN=rsc_encoder_pnr``, 940 um die)
+       started detailed routing with 19,399 violations and had not finished when the results were recorded, nor had
+       the reliability update at 4 stages per row (``make pnr DESIGN=rsc_rtu_pnr``), which had reached detailed
+       routing. The job engine (``make pnr DESIGN=rsc_job_engine_pnr``) stopped in clock tree synthesis when hold repair
+       reached the buffer limit (RSZ-0060) after 8,464 buffers with 0.145 ns still missing, because each of its 17,394
+       input bits feeds a flop. A second run with the 0.1 ns margin and 100 % buffer limit of the other units with
+       many input flops had not finished. The register file's layout top keeps one of the four slots and still has
+       49,003 cells after the flow's synthesis, past 40,000 (36,532 with the mapping of ``make synth``, which adds no
+       buffers), because the commit engine, the edge tables and the statistics do not scale with the slots (README,
+       section Layout), so it was not run. Laying out ``rsc_slot_commit`` on its own, or deriving the CRC matrix at
+       job start (see the register file entry above), would bring it under the limit.
+   * - The iteration controller's layout fails, after two attempts, in global routing and in setup timing at its
+       ports.
+     - ``make pnr DESIGN=rsc_iter_ctrl_pnr`` lays it out at S = 2 with 12 macros on a 1,620 um die (README, section
+       Layout). The first run stopped in clock tree synthesis when hold repair reached the buffer limit (RSZ-0060),
+       with 898 macro inputs fed from input ports missing hold by up to 1.672 ns. The second run, with a 0.1 ns margin
+       and a 100 % buffer limit, met hold with 1,851 buffers but ended global routing with 8,225 overflows
+       (GRT-0116), in the channels between the macro columns and along the bottom edge where the pins of the band of
+       cells leave the core. After clock tree synthesis its worst setup slack was -0.51 ns, from an extrinsic array
+       macro through the parity tree to the output ``o2i_parity_err`` (9.0 ns from the macro clock to its data,
+       1.23 ns of clock latency, and the 4.0 ns output delay of the layout top). In the design that output stays
+       inside the decoder, whose macro read paths have at least 4.075 ns of slack in ``make synth BUILD=small``. A
+       wider middle band and channels, and a layout top whose port delays follow the clock latency, are the next
+       steps.
+   * - The metric manager's layout figures do not come from a plain ``make pnr DESIGN=rsc_metric_manager`` of this
+       tree.
+     - Its floorplan had the core 17.5 um inside the die, where ``syn/config.mk`` now gives 20 um, and its detailed
+       routing was run again from its global route with the flow's ``do-5_2_route`` and ``do-finish`` steps.
+   * - The output packer passes only with its third run's settings.
+     - Its first two runs, at a placement density of 0.6, did not finish detailed routing. The third, at 0.4 and with
+       more of Metal2 and Metal3 left free in global routing, passes (README, section Layout).
+   * - The mutant table holds 16 faults in control logic and 14 in other logic.
+     - The row that replaced m016, whose line was gone, was drawn from control logic, so control logic has one fault
+       more than half. Rows leave the table only when they do not build or their line is gone.
+   * - The README's commands for the curves of the general inner code do not give the worker count of their runs.
+     - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point
+       (576 and 672 in those rows) depends on ``--workers``, which the commands leave at the machine's core count.
    * - The gate-level testbench of ``make gate-sim`` has no bound checkers and no extrinsic monitor, and only
        ``top_desc_err`` has been run on the netlist.
      - Both bind into the RTL hierarchy, which the netlist does not have. The test checks its completions, error log,
        counters and encoded frames as in RTL simulation, but no assertion watches the units. The parity tests,
        ``top_abort_iters``, ``top_cover_abort_outer`` and ``top_cover_i2o_parity`` read the RTL hierarchy and fail when
        you run them at gate level, and a model case run there has no extrinsic trace check.
-   * - The hard decision traceback, the reliability update, the job engine and the register file have not been laid
-       out. ``make pnr DESIGN=rsc_htu``, ``make pnr DESIGN=rsc_rtu_pnr``, ``make pnr DESIGN=rsc_job_engine_pnr`` and
-       ``make pnr DESIGN=rsc_regfile_pnr`` were not run.
-     - One layout ran at a time on the shared machine, and each took more than an hour. The output calculation (1,935
-       cells) took 68 minutes in ``make pnr DESIGN=rsc_output_calc``, most of it in pin access and detailed routing. The
-       reliability update's layout top, which keeps 8 of the 32 stages of each row, and the job engine's die of 1,240 um
-       set by its pins are configured (README, section Layout) but were not tried, so the pin placement of the job
-       engine is unchecked. The register file's layout top keeps one of the four slots and still has 49,003 cells after
-       the flow's synthesis, past 40,000 (36,532 with the mapping of ``make synth``, which adds no buffers), because
-       the commit engine, the edge tables and the statistics do not scale with the slots (README, section Layout).

@@ -59,9 +59,9 @@ export PRE_CTS_TCL = $(REPO_ROOT)/syn/repair_limits.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/repair_limits.tcl
 
 # Per-unit hold repair
-# After CTS a flop fed straight from an input port misses hold by up to 0.24 ns. A unit with many
-# such flops needs about one buffer each, so it is repaired to 0.1 ns and, if small, with a
-# buffer limit of 100 % of its instances.
+# After CTS a flop fed straight from an input port misses hold by up to 0.24 ns, and a macro input
+# by up to 1.7 ns. A unit with many such inputs needs one or more buffers each, so it is repaired
+# to 0.1 ns and, unless large, with a buffer limit of 100 % of its instances.
 HOLD_SLACK_MARGIN_rsc_axi_mgr_pnr = 0.1
 HOLD_SLACK_MARGIN_rsc_qpp_gen_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_qpp_gen_pnr = 100
@@ -73,11 +73,17 @@ HOLD_SLACK_MARGIN_rsc_ingress_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_ingress_pnr = 100
 HOLD_SLACK_MARGIN_rsc_htu = 0.1
 REPAIR_BUFFER_PERCENT_rsc_htu = 100
+HOLD_SLACK_MARGIN_rsc_iter_ctrl_pnr = 0.1
+REPAIR_BUFFER_PERCENT_rsc_iter_ctrl_pnr = 100
+HOLD_SLACK_MARGIN_rsc_job_engine_pnr = 0.1
+REPAIR_BUFFER_PERCENT_rsc_job_engine_pnr = 100
 
 # Per-unit die and density
 # The pins sit two tracks apart, about 4.4 per um of die side. The output packer's pins would
 # fit 600 um, but 800 um keeps its 14,638 cells near 35 % utilization. The QPP generator stalled
 # in detailed routing at 77 % in a 200 um die, and the frame synchronizer at 37 % utilization.
+# The output packer's detailed routing started with 22,882 violations at a density of 0.6 and
+# with 14,159 at 0.4 with more of Metal2 and Metal3 kept free.
 DIE_SIDE_rsc_qpp_gen_pnr = 280
 DIE_SIDE_rsc_out_packer_pnr = 800
 PLACE_DENSITY_rsc_out_packer_pnr = 0.4

@@ -80,22 +80,27 @@ In the large build each decision memory bank holds 33 words of 65 bits, under th
 
 ## Layout
 
-`make pnr DESIGN=<unit>_pnr` lays out one unit of the large build with the OpenROAD flow at 64 MHz. It is timed at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners against `syn/rsc.sdc`, which gives every port a maximum delay of 4.0 ns and a minimum delay of 0.5 ns. A setting that differs between units is given in `syn/config.mk` by a variable named after the layout top, such as `DIE_SIDE_rsc_encoder_pnr`.
+`make pnr DESIGN=<unit>_pnr` lays out one unit of the large build with the OpenROAD flow at 64 MHz. It is timed at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners against `syn/rsc.sdc`, which gives every port a maximum delay of 4.0 ns and a minimum delay of 0.5 ns. A setting that differs between units is given in `syn/config.mk` by a variable named after the layout top, such as `DIE_SIDE_rsc_encoder_pnr`, and `PNR_STEP=place` stops the run after placement.
 
-The full design is far past 40,000 cells (about 130,000 cells per SISO engine and 1.35 million for the large build, see Synthesis and timing), so `make pnr` lays it out one unit at a time from the one config in `syn/config.mk` and the one SDC in `syn/rsc.sdc`. `DESIGN` names the unit's layout top in `syn/units/`, such as `rsc_frame_sync_pnr`. Each layout top has flat ports, because the flow's frontend refuses interface ports at the top, and it sets the large build's parameters (S = 8), apart from the iteration controller's (see below). `DESIGN_PARAMS` overrides them, and a unit with flat ports of its own (such as `rsc_ram`) can be named directly. The SISO engine is past 40,000 cells, so it is laid out by its sub-units (`rsc_output_calc`, `rsc_metric_manager`, `rsc_htu` and `rsc_rtu_pnr`). At the end of each run `syn/final_checks.tcl` writes the worst setup and hold slack of each corner and the routed net count to `reports/.../6_final_checks.rpt`, which `scripts/pnr_table.py` reads with the flow's own reports. The table fails on a missing report or an unparsed line and on any negative slack, unrouted net or router DRC violation.
+The full design is far past 40,000 cells (about 130,000 cells per SISO engine and 1.32 million for the large build, see Synthesis and timing), so `make pnr` lays it out one unit at a time from the one config in `syn/config.mk` and the one SDC in `syn/rsc.sdc`. `DESIGN` names the unit's layout top in `syn/units/`, such as `rsc_frame_sync_pnr`. Each layout top has flat ports, because the flow's frontend refuses interface ports at the top, and it sets the large build's parameters (S = 8) unless this section says otherwise. `DESIGN_PARAMS` overrides them, and a unit with flat ports of its own (such as `rsc_ram`) can be named directly. The SISO engine is laid out by its sub-units (`rsc_output_calc`, `rsc_metric_manager`, `rsc_htu` and `rsc_rtu_pnr`). At the end of each run `syn/final_checks.tcl` writes the worst setup and hold slack of each corner and the routed net count to `reports/.../6_final_checks.rpt`, which `scripts/pnr_table.py` reads with the flow's own reports.
 
 | variable | default | use |
 |---|---|---|
-| `DIE_SIDE_<unit>` | none, the die follows from the utilization | fixed square die, for a core under 100 um or a unit with many port bits |
+| `DIE_SIDE_<unit>` | none, the die follows from the utilization | fixed square die, for a core under 100 um, a unit with many port bits or a unit with macros |
 | `CORE_UTILIZATION_<unit>` | 35 % | cell area over core area |
 | `PLACE_DENSITY_<unit>` | 0.6 | target density of global placement |
+| `GRT_LAYER_ADJUSTMENT_<unit>` | `Metal2-Metal5 0.05` | share of each routing layer that global routing leaves free |
 | `HOLD_SLACK_MARGIN_<unit>` | 0.2 ns | margin of hold repair |
 | `REPAIR_BUFFER_PERCENT_<unit>` | 20 % of the instances | buffer limit of timing repair |
-| `MACRO_PLACE_HALO_<unit>` | 40 um | keep-out around each SRAM macro |
+| `MACRO_PLACE_HALO_<unit>` | 40 um | keep-out around each SRAM macro placed by the macro placer |
 
-The flow places the pins two tracks apart, on Metal2 along the top and bottom edges and on Metal3 along the left and right, which gives about 4.4 pins per micron of die side. A unit with many port bits therefore gets a die sized by its pins, such as 800 um for the 3,301 port bits of the encoder. The output packer's 2,673 port bits would fit a 600 um die, but its die is also 800 um, to keep its 14,638 cells near 35 % utilization. At 77 % in a 200 um die the QPP generator's detailed routing stalled, so its die is 280 um. The core is 20 um inside the die, because the power ring ends 16.5 um outside the core and its Metal3 vias must stay clear of the edge pins.
+The flow places the pins two tracks apart, on Metal2 along the top and bottom edges and on Metal3 along the left and right, which gives about 4.4 pins per micron of die side. A unit with many port bits therefore gets a die sized by its pins. The output packer's 2,673 port bits would fit a 600 um die, but its die is 800 um, to keep its 14,638 cells near 35 % utilization. At 77 % in a 200 um die the QPP generator's detailed routing stalled, so its die is 280 um. The core is 20 um inside the die, because the power ring ends 16.5 um outside the core and its Metal3 vias must stay clear of the edge pins.
 
-The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.tcl`, which the flow sources before its macro placer. Every macro faces a channel of standard cells with its pins, and no macro sits within 17 um of the core edge, so the port pins are routed past them. The LLR store's 32 macros stand in four rows of eight, one column per bank, and the two rows of each buffer face each other across a 47 um channel. The encoder's two macros sit side by side in the middle of its die. The iteration controller's 12 macros stand in three columns, with the extrinsic array macros in the outer columns, their pins toward a band of cells across the middle of the core, and the decision memory macros in facing pairs in the middle column, one pair per bank. The macro placer (`rtl_macro_placer`) needed a 1,700 um die for the LLR store, spread each bank over the die and turned some macro pins toward the core edge. A macro edge is kept clear of the TopMetal1 straps, because a strap within the halo of the macro power grid loses its vias to the Metal1 rails (PDN-0110). The dies of the LLR store and the iteration controller are set by their macros, so their cells fill only a small part of the core between them. At 800 um the encoder's cells filled 57 % of the core left by its macros after global placement, so its die is 940 um. `PNR_STEP=place` stops `make pnr` after placement, and the table gives the floorplans from such runs, which were not routed. Cells are counted after synthesis, and the cell area after global placement includes the tie cells and buffers that the flow adds.
+Detailed routing starts from many Metal2 shorts where cells are packed, while Metal4 and Metal5 carry less than a tenth of the wire. The output packer's first detailed routing pass ended with 22,882 violations at a placement density of 0.6. At 0.4, and with 30 % of Metal2 and 20 % of Metal3 left free in global routing, the same pass ended with 14,159.
+
+After clock tree synthesis a flop or macro input that takes its data straight from an input port misses hold, because the clock latency and the 0.25 ns uncertainty exceed the 0.5 ns minimum input delay. It misses by up to 0.06 ns in the AXI manager, 0.24 ns in the output packer and 1.67 ns at the SRAM macro inputs of the iteration controller, and each such input needs one or more delay buffers. At a 0.2 ns margin and the default buffer limit, hold repair stopped with RSZ-0060 in the AXI manager, the hard decision traceback and the iteration controller, so such units are repaired to a 0.1 ns margin, and most of them get a buffer limit of 100 %, which `syn/repair_limits.tcl` passes to the resizer. The table below checks the hold slack of the routed layout at both corners.
+
+The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.tcl`, which the flow sources before its macro placer. Every macro faces a channel of standard cells with its pins, and no macro sits within 17 um of the core edge, so the port pins are routed past them. The LLR store's 32 macros stand in four rows of eight, one column per bank, and the two rows of each buffer face each other across a 47 um channel. The encoder's two macros sit side by side in the middle of its die. The iteration controller's 12 macros stand in three columns, with the extrinsic array macros in the outer columns, their pins toward a band of cells across the middle of the core, and the decision memory macros in facing pairs in the middle column. The macro placer (`rtl_macro_placer`) needed a 1,700 um die for the LLR store, spread each bank over the die and turned some macro pins toward the core edge. A macro edge is kept clear of the TopMetal1 straps, because a strap within the halo of the macro power grid loses its vias to the Metal1 rails (PDN-0110). The dies of the LLR store and the iteration controller are set by their macros, so their cells fill only a small part of the core between them. At 800 um the encoder's cells filled 57 % of the core left by its macros after global placement, so its die is 940 um. The floorplans below are from runs stopped after placement. Cells are counted after synthesis, and the cell area after global placement includes the tie cells and buffers that the flow adds.
 
 | unit | die (um) | macros | macro area (mm^2) | cells after synthesis | cell area after global placement (um^2) | utilization of the core left by the macros | measured by |
 |---|---:|---|---:|---:|---:|---:|---|
@@ -103,28 +108,29 @@ The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.t
 | rsc_encoder_pnr | 940 | 2 of 1024x16 | 0.159 | 14,137 | 236,166 | 36.5 % | `make pnr DESIGN=rsc_encoder_pnr PNR_STEP=place` |
 | rsc_iter_ctrl_pnr | 1,620 | 4 of 4096x16, 8 of 256x48 | 1.597 | 3,154 | 72,962 | 8.2 % | `make pnr DESIGN=rsc_iter_ctrl_pnr PNR_STEP=place` |
 
-The iteration controller is laid out at the small build's size (S = 2). In the large build (S = 8) it is 249,357 cells after synthesis, most of them decision memory flops, which is why its layout top sets S = 2, where each decision memory bank holds 129 words in two 256x48 macros and each extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its S lane flags. What does not carry over is the large build's flop decision memory and its read mux over 16 banks, which have not been laid out.
+Three units are laid out at a reduced size, and one is not laid out:
 
-After clock tree synthesis a flop that takes its data straight from an input port misses hold by up to 0.06 ns in the AXI manager and 0.24 ns in the output packer, because the clock latency and the 0.25 ns uncertainty exceed the 0.5 ns minimum input delay. Each such flop needs about one delay buffer. At a 0.2 ns margin the AXI manager ran out of buffers (RSZ-0060), so such units are repaired to a 0.1 ns margin, and the small ones also get a buffer limit of 100 %, which `syn/repair_limits.tcl` passes to the resizer. The table below checks the hold slack of the routed layout at both corners.
+- The reliability update is 106,943 cells in the large build, so `rsc_rtu_pnr` keeps 4 of the 32 stages of each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`), about an eighth of its cells. Each of the 2 x 16 rows is a chain of identical stages. A stage adds the exchange delta to the previous stage of the survivor and competitor rows, compares, keeps the smaller value in a 6-bit register and feeds only the next stage, so the reduced layout holds the same register-to-register path. What does not scale down is the fan-out of `xchg_delta` and `xchg_win`, each bit of which drives every stage of its state (8 here against 64 in the engine).
+- The iteration controller is 249,357 cells at S = 8, most of them decision memory flops, so its layout top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large build's flop decision memory and its read mux over 16 banks are not laid out.
+- The register file's `SLOTS` parameter, `NUM_SLOTS` (4) unless set, sizes its slot registers and `rsc_cfg_if`, and `rsc_regfile_pnr` keeps one slot. The slots are identical copies that take the shared write data and the one commit engine's result and feed the same read-out, commit and receive selection, so one slot holds their register-to-register paths. The full unit adds two levels of 2-to-1 selection on those outputs and four loads on each write data and commit result bit. In the reduced unit the registers of slots 1 to 3 read 0 and end with PSLVERR, and an `RX_SLOT` write that names one of them is refused with PSLVERR. The commit engine, the edge tables with their two commits and the statistics do not scale with the slots, so the synthesis step of `make pnr DESIGN=rsc_regfile_pnr` still gives 49,003 cells (12,248 of them buffers from the flow's ABC script) and 3,424 port bits, past 40,000, and the register file has not been laid out.
 
-The reliability update alone is 107,921 cells, so `rsc_rtu_pnr` lays it out at a reduced size, with 4 of the 32 stages in each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`). That is about an eighth of the unit's cells. Each of the 2 x 16 rows is a chain of identical stages. A stage takes the previous stage of the survivor and competitor rows, adds the exchange delta, compares and keeps the smaller value in a 6-bit register, and it feeds only the next stage. The reduced layout therefore holds the same register-to-register path as the full unit, and its slack applies to it. What does not scale down is the fan-out of the exchange inputs. Each bit of `xchg_delta` and `xchg_win` drives every stage of its state, 8 stages here against 64 in the engine, so the full unit needs a deeper buffer tree on those nets.
+The job engine's layout top has 17,394 port bits, most of them the configuration of all four slots, so its die is set by the pin count rather than by the cells. The pins are placed one track apart on Metal2 to Metal5 on all four edges, and the die is a 1,240 um square to hold them.
 
-The job engine's layout top has 17,394 port bits, most of them the configuration of all four slots, so its die is set by the pin count rather than by the cells. The pins are placed one track apart on Metal2 to Metal5 on all four edges, and the die is a 1,240 um square to hold them (`DIE_SIDE_rsc_job_engine_pnr` in `syn/config.mk`).
-
-The register file (61,359 cells in the large build) is past 40,000 cells. It cannot be laid out by its sub-units, because most of its flops hold the configuration and derived values of the four slots (each with its 2,048-bit CRC column matrix) in `rsc_regfile` itself, outside `rsc_slot_commit`, the two `rsc_trellis_commit` instances and `rsc_regfile_stats`. The unit's `SLOTS` parameter, which is `NUM_SLOTS` (4) unless set, sizes the slot registers and `rsc_cfg_if`, and `rsc_regfile_pnr` lays the unit out with one slot. The slots are identical copies. Each takes its fields from the shared write data and its active copy and derived values from the one commit engine, and its flops feed the same read-out, commit and receive slot selection, so the one slot holds the same register-to-register paths as the four. What does not scale down is the selection and the fan-out. The full unit picks one of four slots for the read data, the commit engine's input and the receive path, two levels of 2-to-1 multiplexing that the reduced unit does not have, and each bit of the write data and of the commit result loads four slots instead of one, so the full unit needs deeper buffer trees on those nets. In the reduced unit the registers of slots 1 to 3 are not mapped, so an access to them reads 0 and ends with PSLVERR, and an `RX_SLOT` write that names one of them is refused with PSLVERR.
-
-The commit engine, the edge tables with their two commits and the statistics do not scale with the slots, so one slot still leaves a large unit. The synthesis step of `make pnr DESIGN=rsc_regfile_pnr` gives 49,003 cells (0.84 mm^2), 12,248 of them buffers from the flow's ABC script, and 3,424 port bits. With two slots (`DESIGN_PARAMS="SLOTS 2"`) it gives 94,331 cells, 50,329 of them buffers. Without that buffering (Yosys with `syn/synth.tcl` as in `make synth`, with the layout top added to the file list) the reduced unit has 36,532 cells, of which the commit engine takes 12,568, the rest of `rsc_regfile` with its slot and the edge table shadows 12,708, the two table commits 6,476 and the statistics 4,780. The pins need a die side of about 780 um, well below the side of more than 1.4 mm that 35 % utilization gives these cells, so the unit has no die setting of its own.
-
-`python3 scripts/pnr_table.py --out <OUT>` reads each unit's reports under `<OUT>/pnr` and prints this table. Cells are counted after synthesis, the cell area and utilization after routing, with the buffers that the flow adds. The slack is the worst of each corner after routing, with parasitics extracted from the routed wires. A unit whose reports are incomplete, or whose layout has a negative slack, an unrouted net or a router DRC violation, still gets a row, with FAIL and the reason in its result column, and the script then exits with an error.
+`python3 scripts/pnr_table.py --out <OUT>` reads each unit's reports under `<OUT>/pnr` and prints this table, and `--out` can be repeated for runs made in several folders. Cells are counted after synthesis, the cell area and utilization after routing, with the buffers that the flow adds and, for a unit with macros, the macros. The slack is the worst of each corner after routing, with parasitics extracted from the routed wires. A unit whose reports are incomplete, or whose layout has a negative slack, an unrouted net or a router DRC violation, still gets a row, with FAIL and the reason in its result column, and the script then exits with an error.
 
 | unit | cells | macros | cell area (um^2) | die (mm^2) | utilization | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | routed nets | router DRC | result | measured by |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
-| rsc_axi_mgr_pnr | 2,366 | 0 | 60,742 | 0.152 | 50 % | 6.714 | 0.170 | 7.113 | 0.087 | 4,662 of 4,662 | 0 | pass | `make pnr DESIGN=rsc_axi_mgr_pnr` |
+| rsc_ingress_pnr | 111 | 0 | 3,721 | 0.040 | 15 % | 6.408 | 0.326 | 6.989 | 0.206 | 239 of 239 | 0 | pass | `make pnr DESIGN=rsc_ingress_pnr` |
+| rsc_frame_sync_pnr | 28,169 | 0 | 443,307 | 1.386 | 34 % | 4.027 | 0.656 | 7.201 | 0.116 | 29,532 of 29,532 | 0 | pass | `make pnr DESIGN=rsc_frame_sync_pnr` |
+| rsc_llr_store_pnr | 2,252 | 32 | 1,658,060 | 2.434 | 72 % | 0.112 | 0.793 | 7.005 | 0.170 | 5,443 of 5,443 | 0 | pass | `make pnr DESIGN=rsc_llr_store_pnr` |
 | rsc_qpp_gen_pnr | 1,582 | 0 | 21,796 | 0.078 | 39 % | 5.503 | 0.114 | 9.040 | 0.083 | 1,955 of 1,955 | 0 | pass | `make pnr DESIGN=rsc_qpp_gen_pnr` |
-| rsc_output_calc | 1,935 | 0 | 29,985 | 0.058 | 76 % | 6.213 | 0.392 | 9.378 | 0.173 | 2,672 of 2,672 | 0 | pass | `make pnr DESIGN=rsc_output_calc` |
 | rsc_metric_manager | 7,601 | 0 | 98,174 | 0.306 | 37 % | 1.450 | 0.379 | 6.072 | 0.131 | 7,995 of 7,995 | 0 | pass | `make pnr DESIGN=rsc_metric_manager` |
+| rsc_htu | 12,544 | 0 | 236,520 | 0.589 | 45 % | 2.781 | 0.361 | 5.569 | 0.053 | 16,368 of 16,368 | 0 | pass | `make pnr DESIGN=rsc_htu` |
+| rsc_output_calc | 1,935 | 0 | 29,985 | 0.058 | 76 % | 6.213 | 0.392 | 9.378 | 0.173 | 2,672 of 2,672 | 0 | pass | `make pnr DESIGN=rsc_output_calc` |
+| rsc_out_packer_pnr | 14,638 | 0 | 242,928 | 0.640 | 42 % | 0.599 | 0.354 | 4.719 | 0.043 | 21,480 of 21,480 | 0 | pass | `make pnr DESIGN=rsc_out_packer_pnr` |
+| rsc_axi_mgr_pnr | 2,366 | 0 | 60,742 | 0.152 | 50 % | 6.714 | 0.170 | 7.113 | 0.087 | 4,662 of 4,662 | 0 | pass | `make pnr DESIGN=rsc_axi_mgr_pnr` |
 
-The table is from `python3 scripts/pnr_table.py` on the four finished runs. The metric manager's detailed routing was stopped once during its antenna repair and then run again from its global route with the flow's `do-5_2_route` and `do-finish` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The output packer did not finish, and the other units were not run (see the known issues).
+The table is from `python3 scripts/pnr_table.py` on the finished runs. The metric manager's detailed routing was stopped once during its antenna repair and then run again from its global route with the flow's `do-5_2_route` and `do-finish` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller failed twice, the job engine once, and the encoder, the reliability update and the register file have no finished layout (see the known issues).
 
 ## Adding files and tests
 
@@ -162,7 +168,7 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Area, standard cells before buffering and SRAM macros | none set | small build 393,093 cells (6.08 mm^2) and 22 macros (2.93 mm^2); large build 1,324,924 cells (19.96 mm^2) and 50 macros (3.02 mm^2) | `make synth BUILD=small`, `make synth BUILD=large` |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,265 of 3,307), 98.1 % of branches (1,783 of 1,817); small 98.8 % of lines (3,268 of 3,307), 98.1 % of branches (1,783 of 1,817); 80 of the 80 listed cover points hit on each build. From the last CI run, on an earlier tree with the same RTL and an earlier top-level testbench | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | measured in the last CI run, on an earlier tree: 22 min 53 s on 8 cores, with 123 minutes of user and 11 minutes of system CPU time, while two unit layouts shared the machine for its first part. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
-| Routed units, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation | AXI manager, QPP generator, output calculation and metric manager: every net routed, no router DRC violation, worst setup slack 1.450 ns (metric manager, slow corner) and worst hold slack 0.083 ns over both corners; the output packer unfinished and the other units not run, see known issues | `make pnr DESIGN=<unit>`, `python3 scripts/pnr_table.py` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | nine units pass: ingress, frame synchronizer, LLR store, QPP generator, metric manager, hard decision traceback, output calculation, output packer and AXI manager, worst setup slack 0.112 ns (LLR store, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The iteration controller failed twice and the job engine once, and the encoder, the reliability update and the register file have no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
