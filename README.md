@@ -108,7 +108,7 @@ The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.t
 | rsc_encoder_pnr | 940 | 2 of 1024x16 | 0.159 | 14,137 | 236,166 | 36.5 % | `make pnr DESIGN=rsc_encoder_pnr PNR_STEP=place` |
 | rsc_iter_ctrl_pnr | 1,620 | 4 of 4096x16, 8 of 256x48 | 1.597 | 3,154 | 72,962 | 8.2 % | `make pnr DESIGN=rsc_iter_ctrl_pnr PNR_STEP=place` |
 
-Three units are laid out at a reduced size, and one is not laid out:
+Three units have a layout top of reduced size:
 
 - The reliability update is 106,943 cells in the large build, so `rsc_rtu_pnr` keeps 4 of the 32 stages of each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`), about an eighth of its cells. Each of the 2 x 16 rows is a chain of identical stages. A stage adds the exchange delta to the previous stage of the survivor and competitor rows, compares, keeps the smaller value in a 6-bit register and feeds only the next stage, so the reduced layout holds the same register-to-register path. What does not scale down is the fan-out of `xchg_delta` and `xchg_win`, each bit of which drives every stage of its state (8 here against 64 in the engine).
 - The iteration controller is 249,357 cells at S = 8, most of them decision memory flops, so its layout top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large build's flop decision memory and its read mux over 16 banks are not laid out.
