@@ -92,7 +92,7 @@ Implementation and sign-off
        of a few clocks per job. It changes the design of the Design review (the CRC column matrices are derived at
        slot commit), so it has not been made.
    * - The CI time on a 2-core machine is estimated, not measured.
-     - ``bash .ci/run`` took 22 min 53 s on 8 cores with 134 minutes of CPU time, so it is estimated at about 70
+     - ``bash .ci/run`` took 19 min 35 s on 8 cores with 136 minutes of CPU time, so it is estimated at about 70
        minutes on 2 cores (README, section Results). The C++ builds of the testbenches take about half of the test
        step's CPU time, the simulations a fifth and the reference model's vector generation a sixth.
    * - The main initial block of the top-level testbench compiles to one C++ function of 410,000 lines (29.6 MB),

@@ -162,12 +162,12 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | none set | 0.57 dB (whole frame 13.60 dB), on the same earlier tree | same runs |
 | Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | the synchronizer loses at most the damaged frame and relocks at the next marker in 99% of trials, measured at the signal-to-noise ratio where the model's BER is 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB, the fixed-point model's 1e-4 point above | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Bounded recovery, cycles from an abort, an AXI error response or a parity error to the completion write and the next descriptor fetch | a completion is written and the subsystem is ready again within 256 cycles | at most 163 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
-| Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded, in the last CI run, on an earlier tree with the same RTL and proofs | `make formal` |
-| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 16 in control logic and 14 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason, in the last CI run, on an earlier tree with the same RTL, mutant table and unit tests | `make mutants` |
+| Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
+| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 16 in control logic and 14 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason | `make mutants` |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.075 ns, large build 5.219 ns, no failing path | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 393,093 cells (6.08 mm^2) and 22 macros (2.93 mm^2); large build 1,324,924 cells (19.96 mm^2) and 50 macros (3.02 mm^2) | `make synth BUILD=small`, `make synth BUILD=large` |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,265 of 3,307), 98.1 % of branches (1,783 of 1,817); small 98.8 % of lines (3,268 of 3,307), 98.1 % of branches (1,783 of 1,817); 80 of the 80 listed cover points hit on each build. From the last CI run, on an earlier tree with the same RTL and an earlier top-level testbench | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
-| CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | measured in the last CI run, on an earlier tree: 22 min 53 s on 8 cores, with 123 minutes of user and 11 minutes of system CPU time, while two unit layouts shared the machine for its first part. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,266 of 3,308), 98.1 % of branches (1,784 of 1,818); small 98.8 % of lines (3,269 of 3,308), 98.1 % of branches (1,784 of 1,818); 80 of the 80 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
+| CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | 19 min 35 s on 8 cores, with 125 minutes of user and 11 minutes of system CPU time, while one unit layout finished beside it. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
 | Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | nine units pass: ingress, frame synchronizer, LLR store, QPP generator, metric manager, hard decision traceback, output calculation, output packer and AXI manager, worst setup slack 0.112 ns (LLR store, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The iteration controller failed twice and the job engine once, and the encoder, the reliability update and the register file have no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
