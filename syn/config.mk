@@ -107,6 +107,10 @@ DIE_SIDE_rsc_llr_store_pnr = 1560
 # The encoder's 3,301 port bits fit 800 um, but there its cells filled 57 % of the core left by
 # its two macros after placement, and 940 um brings them near 35 %.
 DIE_SIDE_rsc_encoder_pnr = 940
+# Its first detailed routing pass at a density of 0.6 started with 19,399 violations, as the
+# output packer's did, so it gets the output packer's density and layer settings.
+PLACE_DENSITY_rsc_encoder_pnr = 0.4
+GRT_LAYER_ADJUSTMENT_rsc_encoder_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 
 # At S = 2 the iteration controller's 12 macros stand in three columns that need a 1,620 um die,
 # so its cells fill only 8.2 % of the core left by them after global placement, not 35 %.
