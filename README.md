@@ -23,7 +23,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
-This tree is release 1.0 of the block, and the `VERSION` field of the `ID` register reads 0x10 for it (major number 1 in bits [15:12], minor number 0 in bits [11:8]). Its layout is not complete: the encoder, the reliability update, the job engine, the register file and the iteration controller have no passing `make pnr` run (see the known issues).
+This tree is not yet release 1.0. Its `VERSION` field of the `ID` register already reads 0x10, the value of release 1.0 (major number 1 in bits [15:12], minor number 0 in bits [11:8]), but these release checks are not met: `make pnr` has no passing run for the encoder, the reliability update, the job engine, the register file and the iteration controller (see the known issues).
 
 ## Running
 
