@@ -1,10 +1,11 @@
 // Single-port RAM with parity
 
 module rsc_ram #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 8,
-    parameter  int unsigned LANES  = 1,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH   = 256,
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned LANES   = 1,
+    parameter  string       MAPPING = "size",
+    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -24,6 +25,12 @@ module rsc_ram #(
   localparam int unsigned LANE_W = WIDTH / LANES;
   localparam int unsigned STORE_W = WIDTH + LANES;
 
+  // Map by size, or to macros on request
+  // Only an array mapped on request may keep its last bits in a flop column. The arrays over the
+  // threshold keep padded columns, because their floorplans place each macro by name.
+  localparam bit BY_SIZE = DEPTH * STORE_W > FLOP_MAX_BITS;
+  localparam bit BY_REQUEST = !BY_SIZE && MAPPING == "macro";
+
   logic [STORE_W-1:0] store_wdata;
   logic [STORE_W-1:0] store_wmask;
   logic [STORE_W-1:0] store_rdata;
@@ -32,6 +39,10 @@ module rsc_ram #(
 
   if (LANES == 0 || WIDTH % LANES != 0) begin : g_bad_lanes
     $error("rsc_ram: WIDTH %0d is not a whole number of %0d parity lanes", WIDTH, LANES);
+  end
+
+  if (MAPPING != "size" && MAPPING != "macro") begin : g_bad_mapping
+    $error("rsc_ram: unknown MAPPING \"%s\", expected \"size\" or \"macro\"", MAPPING);
   end
 
   // Even parity per lane, written with any write to the lane
@@ -56,10 +67,11 @@ module rsc_ram #(
 `endif
 
   // Storage
-  if (DEPTH * STORE_W > FLOP_MAX_BITS) begin : g_array
+  if (BY_SIZE || BY_REQUEST) begin : g_array
     rsc_ram_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(STORE_W)
+        .DEPTH      (DEPTH),
+        .WIDTH      (STORE_W),
+        .COLUMN_TAIL(BY_REQUEST)
     ) u_array (
         .clk  (clk),
         .req  (req),

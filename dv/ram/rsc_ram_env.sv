@@ -5,6 +5,7 @@ module rsc_ram_env #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 8,
     parameter int unsigned LANES = 1,
+    parameter string MAPPING = "size",
     parameter int unsigned MACROS = 0,
     parameter int unsigned OPS = 20000,
     parameter int unsigned INJECTIONS = 8
@@ -30,9 +31,10 @@ module rsc_ram_env #(
   logic [ LANES-1:0] parity_err;
 
   rsc_ram #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH),
-      .LANES(LANES)
+      .DEPTH  (DEPTH),
+      .WIDTH  (WIDTH),
+      .LANES  (LANES),
+      .MAPPING(MAPPING)
   ) u_ram (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -137,6 +139,24 @@ module rsc_ram_env #(
     step(1'b1, 1'b0, address, '0, '0, err);
   endtask
 
+  // Flip one stored bit, then expect an error on exactly that word and lane
+  task automatic inject(input int unsigned address, input int unsigned position);
+    int unsigned lane = (position < WIDTH) ? position / LANE_W : position - WIDTH;
+    $display("%s: flipping bit %0d of word %0d", LABEL, position, address);
+    idle();
+    u_ram.flip_bit(address, position);
+    if (position < WIDTH) begin
+      shadow[address][position] = ~shadow[address][position];
+    end
+    for (int unsigned a = 0; a < DEPTH; a++) begin
+      read_word(a, (a == address) ? LANES'(1) << lane : '0);
+    end
+
+    // Rewrite the word to clear the error
+    write_word(address, random_word(), '1);
+    read_word(address, '0);
+  endtask
+
   task automatic apply_reset(input int unsigned cycles);
     @(negedge clk);
     check_response();
@@ -155,7 +175,6 @@ module rsc_ram_env #(
   initial begin
     int unsigned address;
     int unsigned position;
-    int unsigned lane;
     int unsigned macros;
 
     done = 1'b0;
@@ -210,24 +229,17 @@ module rsc_ram_env #(
       read_word(a, '0);
     end
 
-    // Flip one stored bit, then expect an error on exactly that word and lane
+    // Flip random stored bits
     for (int unsigned n = 0; n < INJECTIONS; n++) begin
       address  = draw(DEPTH);
       position = draw(STORE_W);
-      lane     = (position < WIDTH) ? position / LANE_W : position - WIDTH;
-      $display("%s: flipping bit %0d of word %0d", LABEL, position, address);
-      idle();
-      u_ram.flip_bit(address, position);
-      if (position < WIDTH) begin
-        shadow[address][position] = ~shadow[address][position];
-      end
-      for (int unsigned a = 0; a < DEPTH; a++) begin
-        read_word(a, (a == address) ? LANES'(1) << lane : '0);
-      end
+      inject(address, position);
+    end
 
-      // Rewrite the word to clear the error
-      write_word(address, random_word(), '1);
-      read_word(address, '0);
+    // Flip the top data bit and every parity bit
+    inject(draw(DEPTH), WIDTH - 1);
+    for (int unsigned l = 0; l < LANES; l++) begin
+      inject(draw(DEPTH), WIDTH + l);
     end
     idle();
     idle();

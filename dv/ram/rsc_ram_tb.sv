@@ -4,7 +4,7 @@ module rsc_ram_tb #(
     parameter int unsigned S = 8
 );
 
-  localparam int unsigned NUM_ENVS = 5;
+  localparam int unsigned NUM_ENVS = 7;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   logic clk;
@@ -78,6 +78,34 @@ module rsc_ram_tb #(
       .seed  (seed + 4),
       .done  (done[4]),
       .errors(errors[4])
+  );
+
+  // Decision memory bank, one macro and a flop parity column
+  rsc_ram_env #(
+      .LABEL  ("parity_column"),
+      .DEPTH  (33),
+      .WIDTH  (64),
+      .MAPPING("macro"),
+      .MACROS (1)
+  ) u_parity_column (
+      .clk   (clk),
+      .seed  (seed + 5),
+      .done  (done[5]),
+      .errors(errors[5])
+  );
+
+  rsc_ram_env #(
+      .LABEL  ("lane_column"),
+      .DEPTH  (33),
+      .WIDTH  (64),
+      .LANES  (2),
+      .MAPPING("macro"),
+      .MACROS (1)
+  ) u_lane_column (
+      .clk   (clk),
+      .seed  (seed + 6),
+      .done  (done[6]),
+      .errors(errors[6])
   );
 
   // Stop a hung run
