@@ -74,14 +74,17 @@ Implementation and sign-off
        margin left for wires is checked only after placement. In the routed LLR store the path from a macro to an
        output port has 0.112 ns of setup slack at the slow corner against the 4.0 ns output delay of the layout top
        (``make pnr DESIGN=rsc_llr_store_pnr``).
-   * - The decision memory of the large build is built from flops (140,963 cells, 3.13 mm^2).
-     - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit macro threshold of ``rsc_ram``. The
-       smallest macro with a ready view is 64x64 (0.050 mm^2), so a bank would take two of them (32 macros, 1.62 mm^2
-       in all), or one of them and a column of 33 parity flops (about 0.85 mm^2), which ``rsc_ram_macro`` cannot yet
-       build. The read latency of ``rsc_ram`` is one clock either way. The 64x64 macro delivers its data about 5.2 ns
-       after the clock, and the read into the output packer, which has 7.394 ns of slack from the 256x48 macros of the
-       small build (``make synth BUILD=small``), would gain two levels of bank select. The mapping rule has not been
-       changed, because the change must pass the large build's decoder and top-level tests first.
+   * - The decision memory read of the large build has not been timed since the memory moved to SRAM macros.
+     - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit threshold of ``rsc_ram``, so the bank asks
+       for the macro mapping. A bank is one 64x64 macro with the 64 data bits and a column of 33 flops with the
+       parity bits, 16 macros (0.81 mm^2) and 528 flops in all, against 140,963 cells (3.13 mm^2) of flops before.
+       The read latency is one clock, as before. The 64x64 macro delivers its data about 5.2 ns after the clock, and
+       the read into the output packer, which has 7.394 ns of slack from the 256x48 macros of the small build
+       (``make synth BUILD=small``), gains two levels of bank select. The next ``make synth BUILD=large`` checks it.
+   * - The small build's decision memory banks use two 256x48 macros each.
+     - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
+       four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
+       iteration controller places each of its macros by instance name.
    * - The register file takes 50,351 cells (1.22 mm^2) in the small build (``make synth BUILD=small``), and about
        63 % of its area is flops.
      - 10,240 of its 15,725 flops hold CRC column matrices, one for each of the four slots and one in the commit

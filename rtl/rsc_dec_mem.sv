@@ -51,9 +51,10 @@ module rsc_dec_mem
       assign addr  = write ? wr_addr[b] : rd_addr;
 
       rsc_ram #(
-          .DEPTH(DEPTH),
-          .WIDTH(DEC_WORD_W),
-          .LANES(1)
+          .DEPTH  (DEPTH),
+          .WIDTH  (DEC_WORD_W),
+          .LANES  (1),
+          .MAPPING("macro")
       ) u_ram (
           .clk       (clk),
           .rst_n     (rst_n),

@@ -76,7 +76,7 @@ Cells are standard cells after mapping and before buffering, counted once per in
 | whole design | 393,093 | 6.08 | 1,324,924 | 19.96 |
 | SRAM macros | 22 | 2.93 | 50 | 3.02 |
 
-In the large build each decision memory bank holds 33 words of 65 bits, under the macro threshold of `rsc_ram`, so the 16 banks are flops. They took 140,963 cells (3.13 mm^2) of the decoder in `make synth BUILD=large` on an earlier tree with the same decision memory RTL.
+`rsc_ram` maps an array of more than 4,096 stored bits (data and parity) to SRAM macros and a smaller one to flops, unless its instance sets `MAPPING` to `"macro"`, which asks for macros at any size. `rsc_ram_macro` then picks the macro type and arrangement of least area from its table of macro areas. Words past the last full row of macros can go to flops, and in an array mapped on request so can the bits past the last full column of macros. The large build's decision memory is mapped on request, so each of its 16 banks of 33 words is one 64x64 macro with the data bits and a column of 33 parity flops. The large build's column of the table above is from a tree whose decision memory was flops, which took 140,963 cells (3.13 mm^2) of the decoder.
 
 ## Layout
 
@@ -111,7 +111,7 @@ The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.t
 Three units have a layout top of reduced size:
 
 - The reliability update is 106,943 cells in the large build, so `rsc_rtu_pnr` keeps 4 of the 32 stages of each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`), about an eighth of its cells. Each of the 2 x 16 rows is a chain of identical stages. A stage adds the exchange delta to the previous stage of the survivor and competitor rows, compares, keeps the smaller value in a 6-bit register and feeds only the next stage, so the reduced layout holds the same register-to-register path. What does not scale down is the fan-out of `xchg_delta` and `xchg_win`, each bit of which drives every stage of its state (8 here against 64 in the engine).
-- The iteration controller is 249,357 cells at S = 8, most of them decision memory flops, so its layout top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large build's flop decision memory and its read mux over 16 banks are not laid out.
+- The iteration controller was 249,357 cells at S = 8 when the large build's decision memory was flops, so its layout top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large build's decision memory of 16 macros and its read mux over 16 banks are not laid out.
 - The register file's `SLOTS` parameter, `NUM_SLOTS` (4) unless set, sizes its slot registers and `rsc_cfg_if`, and `rsc_regfile_pnr` keeps one slot. The slots are identical copies that take the shared write data and the one commit engine's result and feed the same read-out, commit and receive selection, so one slot holds their register-to-register paths. The full unit adds two levels of 2-to-1 selection on those outputs and four loads on each write data and commit result bit. In the reduced unit the registers of slots 1 to 3 read 0 and end with PSLVERR, and an `RX_SLOT` write that names one of them is refused with PSLVERR. The commit engine, the edge tables with their two commits and the statistics do not scale with the slots, so the synthesis step of `make pnr DESIGN=rsc_regfile_pnr` still gives 49,003 cells (12,248 of them buffers from the flow's ABC script) and 3,424 port bits, past 40,000, and the register file has not been laid out.
 
 The job engine's layout top has 17,394 port bits, most of them the configuration of all four slots, so its die is set by the pin count rather than by the cells. The pins are placed one track apart on Metal2 to Metal5 on all four edges, and the die is a 1,240 um square to hold them.
