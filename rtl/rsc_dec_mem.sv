@@ -35,6 +35,7 @@ module rsc_dec_mem
   logic [BUFFERS-1:0][S-1:0] bank_parity_err;
   logic [LANE_W-1:0] rd_bank_q;
   logic rd_buffer_q;
+  logic read_q;
 
   for (genvar x = 0; x < BUFFERS; x++) begin : g_buffer
     for (genvar b = 0; b < S; b++) begin : g_bank
@@ -74,15 +75,36 @@ module rsc_dec_mem
 
   // Select the bank read last
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= rd_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (rd_req) begin
       rd_bank_q   <= rd_bank;
       rd_buffer_q <= rd_buffer;
     end
   end
 
-  assign rd_data             = bank_rdata[rd_buffer_q][rd_bank_q];
-  assign rd_data_other       = bank_rdata[!rd_buffer_q][rd_bank_q];
-  assign rd_parity_err       = bank_parity_err[rd_buffer_q][rd_bank_q];
-  assign rd_parity_err_other = bank_parity_err[!rd_buffer_q][rd_bank_q];
+  // Register the selected words and parity results before they leave the memory
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_parity_err       <= 1'b0;
+      rd_parity_err_other <= 1'b0;
+    end else begin
+      rd_parity_err       <= read_q && bank_parity_err[rd_buffer_q][rd_bank_q];
+      rd_parity_err_other <= read_q && bank_parity_err[!rd_buffer_q][rd_bank_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_q) begin
+      rd_data       <= bank_rdata[rd_buffer_q][rd_bank_q];
+      rd_data_other <= bank_rdata[!rd_buffer_q][rd_bank_q];
+    end
+  end
 
 endmodule

@@ -384,7 +384,6 @@ module rsc_decoder
     llr_t gear_a;
     llr_t gear_b;
     logic [SISO_TAG_W-1:0] gear_tag;
-    logic unused_reserve;
 
     rsc_siso_if siso ();
 
@@ -400,6 +399,7 @@ module rsc_decoder
         .rd_step     (der.rd_step[t]),
         .rd_phase    (der.rd_phase[t]),
         .ready       (lane_ready[t]),
+        .reserve     (reserve[t]),
         .push_count  (push_count[t]),
         .push_value0 (push_value0[t]),
         .push_value1 (push_value1[t]),
@@ -416,8 +416,6 @@ module rsc_decoder
         .step_b      (gear_b),
         .step_tag    (gear_tag)
     );
-
-    assign unused_reserve = ^reserve[t];
 
     // Feed the engine from the half in progress, step flags only with a step
     assign siso.mode = mode;

@@ -22,6 +22,8 @@ module rsc_ext_mem
 
   for (genvar b = 0; b < S; b++) begin : g_bank
     logic rvalid;
+    logic [EXT_PAIR_W-1:0] ram_rdata;
+    logic [1:0] ram_parity_err;
 
     rsc_ram #(
         .DEPTH(DEPTH),
@@ -35,13 +37,28 @@ module rsc_ext_mem
         .addr      (ADDR_W'(addr[b])),
         .wdata     (wdata[b]),
         .wmask     (wmask[b]),
-        .rdata     (rdata[b]),
+        .rdata     (ram_rdata),
         .rvalid    (rvalid),
-        .parity_err(parity_err[b])
+        .parity_err(ram_parity_err)
     );
 
+    // Register the word and its parity result before they leave the array
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        parity_err[b] <= '0;
+      end else begin
+        parity_err[b] <= ram_parity_err;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rvalid) begin
+        rdata[b] <= ram_rdata;
+      end
+    end
+
     logic unused_bank;
-    assign unused_bank = ^{rvalid, addr[b]};
+    assign unused_bank = ^addr[b];
   end
 
 endmodule

@@ -224,7 +224,7 @@ module rsc_inner_pass
   assign o2i_req  = pass_run ? '1 : '0;
   assign o2i_addr = WORD_W'(position >> 1);
 
-  // Register the read data, then select and negate
+  // Take the read data as the array registers it, then select and negate
   logic read_valid;
   logic read_last;
   logic read_odd;
@@ -239,8 +239,6 @@ module rsc_inner_pass
   logic [S-1:0] data_flip;
   logic [S-1:0][LANE_W-1:0] data_bank;
   logic [W_W-1:0] data_offset;
-  logic [S-1:0][EXT_PAIR_W-1:0] data_pair;
-  logic [S-1:0][1:0] data_parity;
   logic write_valid;
   logic write_last;
   llr_t [S-1:0] write_value;
@@ -278,11 +276,9 @@ module rsc_inner_pass
     data_flip   <= read_flip;
     data_bank   <= read_bank;
     data_offset <= read_offset;
-    data_pair   <= o2i_rdata;
-    data_parity <= o2i_parity_err;
     for (int t = 0; t < S; t++) begin
       llr_t value;
-      value = data_odd ? data_pair[t][EXT_PAIR_W-1-:LLR_W] : data_pair[t][LLR_W-1:0];
+      value = data_odd ? o2i_rdata[t][EXT_PAIR_W-1-:LLR_W] : o2i_rdata[t][LLR_W-1:0];
       write_value[t] <= data_flip[t] ? -value : value;
     end
     write_bank   <= data_bank;
@@ -319,7 +315,7 @@ module rsc_inner_pass
 
   always_comb begin
     for (int b = 0; b < S; b++) begin
-      o2i_bad[b] = data_valid && data_parity[b][data_odd];
+      o2i_bad[b] = data_valid && o2i_parity_err[b][data_odd];
     end
   end
 

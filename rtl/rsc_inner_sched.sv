@@ -221,6 +221,51 @@ module rsc_inner_sched
     s1_offset     <= offset;
   end
 
+  // Wait the second clock, in which the memories register their read data
+  logic [S-1:0] s2_valid;
+  logic [S-1:0] s2_first;
+  logic [S-1:0] s2_known;
+  logic [S-1:0] s2_last;
+  logic s2_owned;
+  logic s2_final;
+  logic s2_zero_prior;
+  logic [LANE_W-1:0] s2_shift;
+  logic [S-1:0][LANE_W-1:0] s2_bank;
+  logic [W_W-1:0] s2_qpp_offset;
+  logic [W_W-1:0] s2_offset;
+  logic [S-1:0] s2_o2i_req;
+  logic s2_llr_req;
+  llr_t [S-1:0] s2_llr_data;
+  logic [S-1:0] s2_llr_parity_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid          <= '0;
+      s2_o2i_req        <= '0;
+      s2_llr_req        <= 1'b0;
+      s2_llr_parity_err <= '0;
+    end else begin
+      s2_valid          <= kill ? '0 : s1_valid;
+      s2_o2i_req        <= kill ? '0 : s1_o2i_req;
+      s2_llr_req        <= s1_llr_req && !kill;
+      s2_llr_parity_err <= llr_parity_err;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_first      <= s1_first;
+    s2_known      <= s1_known;
+    s2_last       <= s1_last;
+    s2_owned      <= s1_owned;
+    s2_final      <= s1_final;
+    s2_zero_prior <= s1_zero_prior;
+    s2_shift      <= s1_shift;
+    s2_bank       <= s1_bank;
+    s2_qpp_offset <= s1_qpp_offset;
+    s2_offset     <= s1_offset;
+    s2_llr_data   <= llr_data;
+  end
+
   // Route channel values by segment and priors through the crossbar
   llr_t [S-1:0] lane_chan;
   llr_t [S-1:0] lane_prior;
@@ -228,17 +273,17 @@ module rsc_inner_sched
   always_comb begin
     for (int t = 0; t < S; t++) begin
       logic [LANE_W-1:0] source;
-      source       = LANE_W'(t) + s1_shift;
-      lane_chan[t] = llr_data[source];
+      source       = LANE_W'(t) + s2_shift;
+      lane_chan[t] = s2_llr_data[source];
     end
   end
 
   rsc_prior_xbar #(
       .S(S)
   ) u_xbar (
-      .zero (s1_zero_prior),
-      .lane (s1_qpp_offset[0]),
-      .bank (s1_bank),
+      .zero (s2_zero_prior),
+      .lane (s2_qpp_offset[0]),
+      .bank (s2_bank),
       .rdata(o2i_rdata),
       .prior(lane_prior)
   );
@@ -251,7 +296,7 @@ module rsc_inner_sched
       step_valid <= '0;
       flush_left <= '0;
     end else begin
-      step_valid <= kill ? '0 : s1_valid;
+      step_valid <= kill ? '0 : s2_valid;
       for (int t = 0; t < S; t++) begin
         if (kill) begin
           flush_left[t] <= '0;
@@ -272,18 +317,18 @@ module rsc_inner_sched
   end
 
   always_ff @(posedge clk) begin
-    step_first <= s1_first;
-    step_known <= s1_known;
-    step_last  <= s1_last;
+    step_first <= s2_first;
+    step_known <= s2_known;
+    step_last  <= s2_last;
     for (int t = 0; t < S; t++) begin
       inner_tag_t tag;
       tag            = '0;
       tag.half_id    = half_id;
-      tag.owned      = s1_owned;
-      tag.final_step = s1_final;
+      tag.owned      = s2_owned;
+      tag.final_step = s2_final;
       tag.chan_hard  = lane_chan[t][LLR_W-1];
-      tag.bank       = known_starts ? BANK_W'(t) : BANK_W'(s1_bank[t]);
-      tag.offset     = known_starts ? EXT_OFF_W'(s1_offset) : EXT_OFF_W'(s1_qpp_offset);
+      tag.bank       = known_starts ? BANK_W'(t) : BANK_W'(s2_bank[t]);
+      tag.offset     = known_starts ? EXT_OFF_W'(s2_offset) : EXT_OFF_W'(s2_qpp_offset);
       step_a[t]   <= lane_prior[t];
       step_b[t]   <= lane_chan[t];
       step_tag[t] <= tag;
@@ -296,8 +341,8 @@ module rsc_inner_sched
 
   always_comb begin
     for (int b = 0; b < S; b++) begin
-      llr_bad[b] = s1_llr_req && llr_parity_err[b];
-      o2i_bad[b] = s1_o2i_req[b] && o2i_parity_err[b][s1_qpp_offset[0]];
+      llr_bad[b] = s2_llr_req && s2_llr_parity_err[b];
+      o2i_bad[b] = s2_o2i_req[b] && o2i_parity_err[b][s2_qpp_offset[0]];
     end
   end
 
@@ -315,13 +360,13 @@ module rsc_inner_sched
     for (int b = S - 1; b >= 0; b--) begin
       if (o2i_bad[b]) begin
         parity_mem  <= MEM_EXT_O2I;
-        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s1_qpp_offset >> 1);
+        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s2_qpp_offset >> 1);
       end
     end
     for (int b = S - 1; b >= 0; b--) begin
       if (llr_bad[b]) begin
         parity_mem  <= MEM_FRAME;
-        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s1_offset);
+        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s2_offset);
       end
     end
   end

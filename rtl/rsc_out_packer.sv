@@ -65,7 +65,7 @@ module rsc_out_packer
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned FIFO_SLACK = 4;
+  localparam int unsigned FIFO_SLACK = 5;
   localparam int unsigned MAX_OUTSTANDING = 2;
   localparam int unsigned PAGE_W = 12;
   localparam int unsigned BEAT_BYTES_W = 3;
@@ -137,21 +137,30 @@ module rsc_out_packer
     end
   end
 
-  // Compare the buffers and check parity as words return
+  // Hold the word fields for the read latency
   logic s1_valid;
   logic [BITS_W-1:0] s1_bits;
   logic [LANE_W-1:0] s1_bank;
   logic [DEC_ADDR_W-1:0] s1_word;
   logic s1_last;
-  logic s1_bad;
+  logic s2_valid;
+  logic [BITS_W-1:0] s2_bits;
+  logic [LANE_W-1:0] s2_bank;
+  logic [DEC_ADDR_W-1:0] s2_word;
+  logic s2_last;
+  logic s2_bad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s1_last  <= 1'b0;
+      s2_valid <= 1'b0;
+      s2_last  <= 1'b0;
     end else begin
       s1_valid <= rd_req;
       s1_last  <= reading && !stopping && last_bank && (bits_left == '0 || (rd_req && last_word));
+      s2_valid <= s1_valid;
+      s2_last  <= s1_last;
     end
   end
 
@@ -159,28 +168,32 @@ module rsc_out_packer
     s1_bits <= word_bits;
     s1_bank <= bank;
     s1_word <= word;
+    s2_bits <= s1_bits;
+    s2_bank <= s1_bank;
+    s2_word <= s1_word;
   end
 
-  assign s1_bad = s1_valid && (rd_parity_err || (compare && rd_parity_err_other));
+  // Compare the buffers and check parity as words return
+  assign s2_bad = s2_valid && (rd_parity_err || (compare && rd_parity_err_other));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_err <= 1'b0;
       changed    <= 1'b0;
     end else begin
-      parity_err <= s1_bad && !stopping;
+      parity_err <= s2_bad && !stopping;
       if (start) begin
         changed <= !compare;
-      end else if (s1_valid && rd_data != rd_data_other) begin
+      end else if (s2_valid && rd_data != rd_data_other) begin
         changed <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_bad) begin
+    if (s2_bad) begin
       parity_addr <= (AXI_ADDR_W'(rd_parity_err ? buffer : !buffer) << (PAR_WORD_W + PAR_BANK_W)) |
-          (AXI_ADDR_W'(s1_bank) << PAR_WORD_W) | AXI_ADDR_W'(s1_word);
+          (AXI_ADDR_W'(s2_bank) << PAR_WORD_W) | AXI_ADDR_W'(s2_word);
     end
   end
 
@@ -197,12 +210,12 @@ module rsc_out_packer
   logic [BITS_W-1:0] stream_bits;
   logic [WORDS_W-1:0] stream_index;
 
-  assign incoming = (s1_bits >= BITS_W'(DEC_WORD_W)) ? rd_data :
-      rd_data & ((DEC_WORD_W'(1) << s1_bits) - 1'b1);
+  assign incoming = (s2_bits >= BITS_W'(DEC_WORD_W)) ? rd_data :
+      rd_data & ((DEC_WORD_W'(1) << s2_bits) - 1'b1);
   // Bits of held above held_bits are stale after a flush or a new pass
   assign held_valid = held & ((DEC_WORD_W'(1) << held_bits) - 1'b1);
   assign joined = {{DEC_WORD_W{1'b0}}, held_valid} | ({{DEC_WORD_W{1'b0}}, incoming} << held_bits);
-  assign total = (BITS_W + 1)'(held_bits) + (BITS_W + 1)'(s1_bits);
+  assign total = (BITS_W + 1)'(held_bits) + (BITS_W + 1)'(s2_bits);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,7 +224,7 @@ module rsc_out_packer
       stream_valid <= 1'b0;
       stream_index <= '0;
     end else begin
-      flush        <= s1_last && !stopping;
+      flush        <= s2_last && !stopping;
       stream_valid <= 1'b0;
       if (stream_valid) begin
         stream_index <= stream_index + 1'b1;
@@ -221,7 +234,7 @@ module rsc_out_packer
         stream_index <= '0;
       end else if (stopping) begin
         held_bits <= '0;
-      end else if (s1_valid) begin
+      end else if (s2_valid) begin
         if (total >= (BITS_W + 1)'(DEC_WORD_W)) begin
           stream_valid <= 1'b1;
           held_bits    <= BITS_W'(total - (BITS_W + 1)'(DEC_WORD_W));
@@ -236,7 +249,7 @@ module rsc_out_packer
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
+    if (s2_valid) begin
       if (total >= (BITS_W + 1)'(DEC_WORD_W)) begin
         stream_data <= joined[DEC_WORD_W-1:0];
         stream_bits <= BITS_W'(DEC_WORD_W);
@@ -452,7 +465,7 @@ module rsc_out_packer
         stopping <= 1'b0;
         bus_err  <= 1'b0;
       end else if (busy) begin
-        if (kill || s1_bad || (rsp_fire && wr_rsp_err)) begin
+        if (kill || s2_bad || (rsp_fire && wr_rsp_err)) begin
           stopping <= 1'b1;
         end
         if (rsp_fire && wr_rsp_err && !bus_err) begin

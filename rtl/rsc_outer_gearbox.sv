@@ -22,6 +22,7 @@ module rsc_outer_gearbox
 
     // Values from the reader
     output logic       ready,
+    input  logic [1:0] reserve,
     input  logic [1:0] push_count,
     input  llr_t       push_value0,
     input  llr_t       push_value1,
@@ -58,8 +59,10 @@ module rsc_outer_gearbox
   logic [1:0] pop;
   entry_t head0;
   entry_t head1;
+  logic [COUNT_W-1:0] reserved;
 
-  assign ready = count + COUNT_W'(push_count) <= COUNT_W'(DEPTH - SLACK);
+  // Count values from their reservation, the reader's read latency is two clocks
+  assign ready = count + reserved <= COUNT_W'(DEPTH - SLACK);
   assign head0 = fifo[rd_ptr];
   assign head1 = fifo[rd_ptr+1'b1];
 
@@ -74,17 +77,20 @@ module rsc_outer_gearbox
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr <= '0;
-      rd_ptr <= '0;
-      count  <= '0;
+      wr_ptr   <= '0;
+      rd_ptr   <= '0;
+      count    <= '0;
+      reserved <= '0;
     end else if (start || kill) begin
-      wr_ptr <= '0;
-      rd_ptr <= '0;
-      count  <= '0;
+      wr_ptr   <= '0;
+      rd_ptr   <= '0;
+      count    <= '0;
+      reserved <= '0;
     end else begin
-      wr_ptr <= wr_ptr + PTR_W'(push_count);
-      rd_ptr <= rd_ptr + PTR_W'(pop);
-      count  <= count + COUNT_W'(push_count) - COUNT_W'(pop);
+      wr_ptr   <= wr_ptr + PTR_W'(push_count);
+      rd_ptr   <= rd_ptr + PTR_W'(pop);
+      count    <= count + COUNT_W'(push_count) - COUNT_W'(pop);
+      reserved <= reserved + COUNT_W'(reserve) - COUNT_W'(push_count);
     end
   end
 

@@ -148,21 +148,53 @@ module rsc_outer_reader
     s1_offset <= offset;
   end
 
-  assign data_done   = !run && !s1_busy;
+  // Wait the second clock, in which the array registers its read data
+  logic [S-1:0][1:0] s2_count;
+  logic [S-1:0] s2_req;
+  logic s2_busy;
+  logic s2_odd;
+  logic s2_owned;
+  logic s2_final0;
+  logic s2_final1;
+  logic [LANE_W-1:0] s2_shift;
+  logic [W_W-1:0] s2_offset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_count <= '0;
+      s2_req   <= '0;
+      s2_busy  <= 1'b0;
+    end else begin
+      s2_count <= kill ? '0 : s1_count;
+      s2_req   <= kill ? '0 : s1_req;
+      s2_busy  <= s1_busy && !kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_odd    <= s1_odd;
+    s2_owned  <= s1_owned;
+    s2_final0 <= s1_final0;
+    s2_final1 <= s1_final1;
+    s2_shift  <= s1_shift;
+    s2_offset <= s1_offset;
+  end
+
+  assign data_done   = !run && !s1_busy && !s2_busy;
 
   // Hand each lane its values
-  assign push_count  = s1_count;
-  assign push_owned  = s1_owned;
-  assign push_final0 = s1_final0;
-  assign push_final1 = s1_final1;
+  assign push_count  = s2_count;
+  assign push_owned  = s2_owned;
+  assign push_final0 = s2_final0;
+  assign push_final1 = s2_final1;
 
   always_comb begin
     for (int t = 0; t < S; t++) begin
       logic [LANE_W-1:0] source;
       logic [EXT_PAIR_W-1:0] pair;
-      source         = LANE_W'(t) + s1_shift;
+      source         = LANE_W'(t) + s2_shift;
       pair           = i2o_rdata[source];
-      push_value0[t] = s1_odd ? pair[EXT_PAIR_W-1-:LLR_W] : pair[LLR_W-1:0];
+      push_value0[t] = s2_odd ? pair[EXT_PAIR_W-1-:LLR_W] : pair[LLR_W-1:0];
       push_value1[t] = pair[EXT_PAIR_W-1-:LLR_W];
     end
   end
@@ -176,12 +208,12 @@ module rsc_outer_reader
   always_comb begin
     used_count = '0;
     for (int t = 0; t < S; t++) begin
-      used_count = used_count | s1_count[t];
+      used_count = used_count | s2_count[t];
     end
-    use_low  = !s1_odd;
-    use_high = s1_odd || used_count == 2'd2;
+    use_low  = !s2_odd;
+    use_high = s2_odd || used_count == 2'd2;
     for (int b = 0; b < S; b++) begin
-      bad[b] = s1_req[b] && ((use_low && i2o_parity_err[b][0]) ||
+      bad[b] = s2_req[b] && ((use_low && i2o_parity_err[b][0]) ||
                              (use_high && i2o_parity_err[b][1]));
     end
   end
@@ -200,7 +232,7 @@ module rsc_outer_reader
     parity_addr <= '0;
     for (int b = S - 1; b >= 0; b--) begin
       if (bad[b]) begin
-        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s1_offset >> 1);
+        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s2_offset >> 1);
       end
     end
   end

@@ -9,6 +9,7 @@ module rsc_outer_gearbox_chk #(
     input logic               start,
     input logic               kill,
     input logic [COUNT_W-1:0] count,
+    input logic [COUNT_W-1:0] reserved,
     input logic [        1:0] push_count,
     input logic [        1:0] pop
 );
@@ -19,6 +20,11 @@ module rsc_outer_gearbox_chk #(
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n || start || kill) 32'(pop) <= 32'(count));
+
+  // Values arrive only after their reservation
+  a_push_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || start || kill)
+      32'(push_count) <= 32'(reserved));
 
   a_push_count :
   assert property (@(posedge clk) disable iff (!rst_n) push_count != 2'd3);
@@ -33,6 +39,7 @@ bind rsc_outer_gearbox rsc_outer_gearbox_chk #(
     .start     (start),
     .kill      (kill),
     .count     (count),
+    .reserved  (reserved),
     .push_count(push_count),
     .pop       (pop)
 );
