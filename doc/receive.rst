@@ -198,7 +198,7 @@ Signal             Direction  Width  Meaning
 ``rec_pop``        in         1      one-clock pulse that drops the head record and releases its buffer
 ``rd_en``          in         1      read the head frame at ``rd_offset`` in all ``S`` banks
 ``rd_offset``      in         15     word offset, below ``W`` of the frame
-``rd_valid``       out        1      read data valid, one clock after ``rd_en``
+``rd_valid``       out        1      read data valid, two clocks after ``rd_en``
 ``rd_llr``         out        6 x S  LLR of bank ``t`` at the offset, that is frame symbol ``t * W + offset``
 ``rd_parity_err``  out        1      a bank returned a parity error with this read
 ``rd_err_bank``    out        3      lowest bank with a parity error

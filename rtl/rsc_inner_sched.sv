@@ -221,7 +221,7 @@ module rsc_inner_sched
     s1_offset     <= offset;
   end
 
-  // Wait the second clock, in which the memories register their read data
+  // Wait the second clock, in which the stores register their read data
   logic [S-1:0] s2_valid;
   logic [S-1:0] s2_first;
   logic [S-1:0] s2_known;
@@ -235,20 +235,16 @@ module rsc_inner_sched
   logic [W_W-1:0] s2_offset;
   logic [S-1:0] s2_o2i_req;
   logic s2_llr_req;
-  llr_t [S-1:0] s2_llr_data;
-  logic [S-1:0] s2_llr_parity_err;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid          <= '0;
-      s2_o2i_req        <= '0;
-      s2_llr_req        <= 1'b0;
-      s2_llr_parity_err <= '0;
+      s2_valid   <= '0;
+      s2_o2i_req <= '0;
+      s2_llr_req <= 1'b0;
     end else begin
-      s2_valid          <= kill ? '0 : s1_valid;
-      s2_o2i_req        <= kill ? '0 : s1_o2i_req;
-      s2_llr_req        <= s1_llr_req && !kill;
-      s2_llr_parity_err <= llr_parity_err;
+      s2_valid   <= kill ? '0 : s1_valid;
+      s2_o2i_req <= kill ? '0 : s1_o2i_req;
+      s2_llr_req <= s1_llr_req && !kill;
     end
   end
 
@@ -263,7 +259,6 @@ module rsc_inner_sched
     s2_bank       <= s1_bank;
     s2_qpp_offset <= s1_qpp_offset;
     s2_offset     <= s1_offset;
-    s2_llr_data   <= llr_data;
   end
 
   // Route channel values by segment and priors through the crossbar
@@ -274,7 +269,7 @@ module rsc_inner_sched
     for (int t = 0; t < S; t++) begin
       logic [LANE_W-1:0] source;
       source       = LANE_W'(t) + s2_shift;
-      lane_chan[t] = s2_llr_data[source];
+      lane_chan[t] = llr_data[source];
     end
   end
 
@@ -341,7 +336,7 @@ module rsc_inner_sched
 
   always_comb begin
     for (int b = 0; b < S; b++) begin
-      llr_bad[b] = s2_llr_req && s2_llr_parity_err[b];
+      llr_bad[b] = s2_llr_req && llr_parity_err[b];
       o2i_bad[b] = s2_o2i_req[b] && o2i_parity_err[b][s2_qpp_offset[0]];
     end
   end

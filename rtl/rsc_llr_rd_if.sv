@@ -20,7 +20,7 @@ interface rsc_llr_rd_if
   logic rd_en;
   logic [W_W-1:0] rd_offset;
 
-  // Read data, one clock after rd_en
+  // Read data, two clocks after rd_en
   logic rd_valid;
   llr_t [S-1:0] rd_llr;
   logic rd_parity_err;

@@ -47,8 +47,10 @@ module rsc_llr_store
   logic [NUM_BUFFERS-1:0][S-1:0][LLR_W-1:0] rdata;
   logic [NUM_BUFFERS-1:0][S-1:0] parity_err;
   logic [NUM_BUFFERS-1:0][S-1:0] rvalid_unused;
+  logic read_q;
   logic rd_buf_q;
   logic [S-1:0] bank_err;
+  logic [BANK_W-1:0] err_bank;
 
   assign frame.ready = open || !full[wr_buf];
   assign close = frame.rec_push && !frame.rec.loss;
@@ -164,13 +166,13 @@ module rsc_llr_store
     end
   end
 
-  // Return the read one clock later
+  // Select the buffer read last
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd.rd_valid <= 1'b0;
+      read_q   <= 1'b0;
       rd_buf_q <= 1'b0;
     end else begin
-      rd.rd_valid <= rd.rd_en;
+      read_q <= rd.rd_en;
       if (rd.rd_en) begin
         rd_buf_q <= rd_buf;
       end
@@ -178,19 +180,36 @@ module rsc_llr_store
   end
 
   always_comb begin
-    bank_err = rd.rd_valid ? parity_err[rd_buf_q] : '0;
-    rd.rd_err_bank = '0;
+    bank_err = read_q ? parity_err[rd_buf_q] : '0;
+    err_bank = '0;
     for (int t = S - 1; t >= 0; t--) begin
       if (bank_err[t]) begin
-        rd.rd_err_bank = BANK_W'(t);
+        err_bank = BANK_W'(t);
       end
-    end
-    for (int t = 0; t < S; t++) begin
-      rd.rd_llr[t] = llr_t'(rdata[rd_buf_q][t]);
     end
   end
 
-  assign rd.rd_parity_err = |bank_err;
+  // Register the words and the parity result before they leave the store
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd.rd_valid      <= 1'b0;
+      rd.rd_parity_err <= 1'b0;
+      rd.rd_err_bank   <= '0;
+    end else begin
+      rd.rd_valid      <= read_q;
+      rd.rd_parity_err <= |bank_err;
+      rd.rd_err_bank   <= err_bank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_q) begin
+      for (int t = 0; t < S; t++) begin
+        rd.rd_llr[t] <= llr_t'(rdata[rd_buf_q][t]);
+      end
+    end
+  end
+
   assign rd.rec_buffer = rd_buf;
 
 endmodule

@@ -166,25 +166,32 @@ module rsc_dp_tb;
     $fclose(fd);
   endtask
 
-  // Frame store with one clock of read latency
+  // Frame store with two clocks of read latency
   logic flip_frame;
+  logic store_valid;
+  logic store_parity_err;
+  llr_t [S-1:0] store_llr;
 
   always_ff @(posedge clk) begin
-    llr.rd_valid <= llr.rd_en;
-    llr.rd_parity_err <= 1'b0;
-    llr.rd_err_bank <= '0;
+    store_valid <= llr.rd_en;
+    store_parity_err <= 1'b0;
 
     // Fail the reads issued in the clock of a stop kill, which the decoder must discard
     if (kill_parity && rst_n && job.stop && llr.rd_en && dut.feed_kill) begin
-      llr.rd_parity_err <= 1'b1;
+      store_parity_err  <= 1'b1;
       kill_parity_count <= kill_parity_count + 1;
     end
 
     if (llr.rd_en) begin
       for (int b = 0; b < S; b++) begin
-        llr.rd_llr[b] <= chan[b*w+int'(llr.rd_offset)];
+        store_llr[b] <= chan[b*w+int'(llr.rd_offset)];
       end
     end
+
+    llr.rd_valid <= store_valid;
+    llr.rd_parity_err <= store_parity_err;
+    llr.rd_err_bank <= '0;
+    llr.rd_llr <= store_llr;
   end
 
   assign llr.rec_valid = 1'b1;

@@ -16,6 +16,7 @@ module rsc_llr_store_chk
     input logic                                head_loss,
     input logic                                rd_en,
     input logic [                     W_W-1:0] rd_offset,
+    input logic                                rd_valid,
     input logic                                wr_buf,
     input logic                                rd_buf,
     input logic                                open,
@@ -51,6 +52,10 @@ module rsc_llr_store_chk
   // Reads stay inside the words the frame wrote
   a_read_inside :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_offset < rd_w);
+
+  // Read data leaves the store two clocks after the request
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid == $past(rd_en, 2));
 
   // Track every word written since its buffer's frame started
   localparam int unsigned W_MAX = N_MAX / S;
@@ -99,6 +104,7 @@ bind rsc_llr_store rsc_llr_store_chk #(
     .head_loss(rd.rec.loss),
     .rd_en    (rd.rd_en),
     .rd_offset(rd.rd_offset),
+    .rd_valid (rd.rd_valid),
     .wr_buf   (wr_buf),
     .rd_buf   (rd_buf),
     .open     (open),

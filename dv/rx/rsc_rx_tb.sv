@@ -346,15 +346,15 @@ module rsc_rx_tb
       got.delete();
       for (int i = 0; i < p_n; i++) got.push_back('0);
       if (!rec.loss) begin
-        for (int j = 0; j <= p_w && rst_n; j++) begin
-          if (j > 0) begin
-            if (!rd.rd_valid) fail("read data not valid one clock after the request");
+        for (int j = 0; j <= p_w + 1 && rst_n; j++) begin
+          if (j > 1) begin
+            if (!rd.rd_valid) fail("read data not valid two clocks after the request");
             if (rd.rd_parity_err) fail($sformatf("parity error in bank %0d", rd.rd_err_bank));
-            for (int t = 0; t < S; t++) got[t*p_w+j-1] = rd.rd_llr[t];
+            for (int t = 0; t < S; t++) got[t*p_w+j-2] = rd.rd_llr[t];
           end
           rd.rd_en = (j < p_w);
           rd.rd_offset = W_W'(j);
-          if (j < p_w) @(negedge clk);
+          if (j <= p_w) @(negedge clk);
         end
         rd.rd_en = 1'b0;
       end

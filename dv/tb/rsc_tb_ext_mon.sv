@@ -100,8 +100,8 @@ module rsc_tb_ext_mon
   int unsigned job_max_iter;
   int unsigned job_stop;
 
-  logic read_pending;
-  logic [W_W-1:0] read_offset;
+  logic [1:0] read_pending;
+  logic [1:0][W_W-1:0] read_offset;
 
   function automatic void fail(string message);
     errors++;
@@ -146,14 +146,14 @@ module rsc_tb_ext_mon
       busy = 1'b0;
       in_inner = 1'b0;
       in_outer = 1'b0;
-      read_pending = 1'b0;
+      read_pending = '0;
     end else begin
       if (job_start) start_job();
 
       // Channel LLRs as the decoder reads them
-      if (busy && read_pending && llr_rd_valid) begin
+      if (busy && read_pending[1] && llr_rd_valid) begin
         for (int b = 0; b < S; b++) begin
-          automatic int index = b * job_w + int'(read_offset);
+          automatic int index = b * job_w + int'(read_offset[1]);
           if (index < int'(job_n)) begin
             if (chan_read[index] && chan_seen[index] != byte'(llr_rd_llr[b])) chan_conflicts++;
             chan_seen[index] = byte'(llr_rd_llr[b]);
@@ -161,8 +161,8 @@ module rsc_tb_ext_mon
           end
         end
       end
-      read_pending = llr_rd_en;
-      read_offset  = llr_rd_offset;
+      read_pending = {read_pending[0], llr_rd_en};
+      read_offset  = {read_offset[0], llr_rd_offset};
 
       // Extrinsic and decision writes
       if (busy) begin
