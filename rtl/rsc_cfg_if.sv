@@ -2,16 +2,17 @@
 
 interface rsc_cfg_if
   import rsc_pkg::*;
-#(
-    parameter int unsigned SLOTS = NUM_SLOTS
-) ();
+();
 
   logic enable;
-  logic [SLOTS-1:0] slot_committed;
-  slot_cfg_t [SLOTS-1:0] slot_cfg;
-  slot_derived_t [SLOTS-1:0] slot_der;
   trellis_t trellis_outer;
   trellis_t trellis_inner;
+
+  // Slot named by the user, and that slot's active registers as a combinational selection
+  logic [SLOT_W-1:0] sel_slot;
+  logic slot_committed;
+  slot_cfg_t slot_cfg;
+  slot_derived_t slot_der;
 
   // High from a descriptor fetch until its completion is written, and low for at least one
   // clock between jobs. The active edge tables change only in a clock where it is low.
@@ -24,6 +25,7 @@ interface rsc_cfg_if
       output slot_der,
       output trellis_outer,
       output trellis_inner,
+      input sel_slot,
       input job_active
   );
 
@@ -34,6 +36,7 @@ interface rsc_cfg_if
       input slot_der,
       input trellis_outer,
       input trellis_inner,
+      output sel_slot,
       output job_active
   );
 

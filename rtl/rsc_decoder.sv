@@ -558,7 +558,7 @@ module rsc_decoder
       .k                  (cfg.k),
       .crc_len            (cfg.crc_len),
       .own_step           (der.own_step),
-      .crc_cols           (der.crc_cols),
+      .crc_cols           (job.crc_cols),
       .out_addr           (job.out_addr),
       .busy               (pass_busy),
       .done               (pass_done),

@@ -119,7 +119,7 @@ module rsc_encoder
       .kill        (outer_kill),
       .data_bits   (data_bits),
       .crc_len     (job.slot_cfg.crc_len),
-      .crc_cols    (job.slot_der.crc_cols),
+      .crc_cols    (job.crc_cols),
       .punct_period(job.slot_cfg.punct_period),
       .punct_mask  (job.slot_cfg.punct_mask),
       .trellis     (job.trellis_outer),

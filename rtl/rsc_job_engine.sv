@@ -30,6 +30,7 @@ module rsc_job_engine
     ST_FETCH_REQ,
     ST_FETCH_DATA,
     ST_CHECK,
+    ST_DERIVE_WAIT,
     ST_FRAME_WAIT,
     ST_RUN,
     ST_FINISH,
@@ -95,6 +96,14 @@ module rsc_job_engine
   frame_rec_t                                      job_frame;
   logic                                            job_sync_valid;
 
+  // CRC matrix of the latched job
+  logic                                            crc_check;
+  logic                                            crc_start;
+  logic                                            crc_last_step;
+  logic                                            crc_done;
+  logic                                            crc_ready;
+  crc_cols_t                                       crc_cols;
+
   // Frame record at the head of the store
   logic                                            frame_loss;
   logic                                            frame_match;
@@ -155,8 +164,9 @@ module rsc_job_engine
 
   // Descriptor fields
   assign desc = descriptor_t'(desc_words);
-  assign sel_cfg = cfg.slot_cfg[desc.slot];
-  assign sel_der = cfg.slot_der[desc.slot];
+  assign cfg.sel_slot = desc.slot;
+  assign sel_cfg = cfg.slot_cfg;
+  assign sel_der = cfg.slot_der;
   assign op_decode = (desc.opcode == OP_DECODE);
   assign op_encode = (desc.opcode == OP_ENCODE);
 
@@ -164,7 +174,7 @@ module rsc_job_engine
   always_comb begin
     if (!op_decode && !op_encode) begin
       check = DESC_OPCODE;
-    end else if (!cfg.slot_committed[desc.slot] || !sel_der.valid) begin
+    end else if (!cfg.slot_committed || !sel_der.valid) begin
       check = DESC_SLOT;
     end else if (!sel_der.s_divides_n) begin
       check = DESC_S_DIVIDES_N;
@@ -188,7 +198,8 @@ module rsc_job_engine
 
   // Abort window ends when the completion write starts
   assign abortable = (state == ST_FETCH_REQ) || (state == ST_FETCH_DATA) || (state == ST_CHECK) ||
-      (state == ST_FRAME_WAIT) || (state == ST_RUN) || (state == ST_FINISH);
+      (state == ST_DERIVE_WAIT) || (state == ST_FRAME_WAIT) || (state == ST_RUN) ||
+      (state == ST_FINISH);
   assign abort_hit = ctl.abort_req && abortable && (ctl.abort_index == job_index);
   assign aborted = abort_pending || abort_hit;
 
@@ -304,14 +315,25 @@ module rsc_job_engine
             status_q <= ST_ABORTED;
             state    <= ST_FINISH;
           end else if (op_encode) begin
-            start_q <= 1'b1;
-            state   <= ST_RUN;
+            state <= ST_DERIVE_WAIT;
           end else begin
             state <= ST_FRAME_WAIT;
           end
         end
 
-        // An aborted job that has not started leaves the frame for the next job
+        // Dispatch an encode once its CRC matrix is complete
+        ST_DERIVE_WAIT: begin
+          if (aborted) begin
+            status_q <= ST_ABORTED;
+            state    <= ST_FINISH;
+          end else if (crc_ready) begin
+            start_q <= 1'b1;
+            state   <= ST_RUN;
+          end
+        end
+
+        // An aborted job that has not started leaves the frame for the next job, and a matching
+        // frame waits for the CRC matrix
         ST_FRAME_WAIT: begin
           if (frames.rec_valid && frame_loss) begin
             status_q <= ST_SYNC_LOST;
@@ -325,7 +347,7 @@ module rsc_job_engine
           end else if (aborted) begin
             status_q <= ST_ABORTED;
             state    <= ST_FINISH;
-          end else if (frames.rec_valid) begin
+          end else if (frames.rec_valid && crc_ready) begin
             job_sync_valid <= 1'b1;
             start_q        <= 1'b1;
             state          <= ST_RUN;
@@ -451,7 +473,8 @@ module rsc_job_engine
         job_out_addr  <= desc.out_addr;
         job_in_addr   <= desc.in_addr;
       end
-      if (state == ST_FRAME_WAIT && frames.rec_valid && !frame_loss && frame_match && !aborted) begin
+      if (state == ST_FRAME_WAIT && frames.rec_valid && !frame_loss && frame_match && !aborted &&
+          crc_ready) begin
         job_frame <= frames.rec;
       end
     end
@@ -491,6 +514,24 @@ module rsc_job_engine
     end
   end
 
+  // Derive the CRC matrix in the eight clocks after the check of a job that passes it. The check
+  // clears done, so a flag left by an earlier job never releases a dispatch.
+  assign crc_check = (state == ST_CHECK);
+  assign crc_start = (state == ST_CHECK) && (check == DESC_OK);
+  assign crc_ready = crc_done || crc_last_step;
+
+  rsc_crc_derive u_crc_derive (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .check    (crc_check),
+      .start    (crc_start),
+      .crc_len  (job_cfg.crc_len),
+      .crc_poly (job_cfg.crc_poly),
+      .last_step(crc_last_step),
+      .done     (crc_done),
+      .cols     (crc_cols)
+  );
+
   // Pop a loss record or a mismatched frame at once, a decoded frame when its job is done
   assign frames.rec_pop = ((state == ST_FRAME_WAIT) && frames.rec_valid && (frame_loss || !frame_match)) ||
       ((state == ST_RUN) && !job_encode && dec.done);
@@ -519,6 +560,7 @@ module rsc_job_engine
   assign dec.slot = job_slot;
   assign dec.slot_cfg = job_cfg;
   assign dec.slot_der = job_der;
+  assign dec.crc_cols = crc_cols;
   assign dec.trellis_outer = job_outer;
   assign dec.trellis_inner = job_inner;
   assign dec.max_iter = job_max_iter;
@@ -530,6 +572,7 @@ module rsc_job_engine
   assign enc.slot = job_slot;
   assign enc.slot_cfg = job_cfg;
   assign enc.slot_der = job_der;
+  assign enc.crc_cols = crc_cols;
   assign enc.trellis_outer = job_outer;
   assign enc.trellis_inner = job_inner;
   assign enc.max_iter = job_max_iter;

@@ -9,6 +9,7 @@ interface rsc_job_if
   logic [SLOT_W-1:0] slot;
   slot_cfg_t slot_cfg;
   slot_derived_t slot_der;
+  crc_cols_t crc_cols;
   trellis_t trellis_outer;
   trellis_t trellis_inner;
   logic [ITER_W-1:0] max_iter;
@@ -36,6 +37,7 @@ interface rsc_job_if
       output slot,
       output slot_cfg,
       output slot_der,
+      output crc_cols,
       output trellis_outer,
       output trellis_inner,
       output max_iter,
@@ -58,6 +60,7 @@ interface rsc_job_if
       input slot,
       input slot_cfg,
       input slot_der,
+      input crc_cols,
       input trellis_outer,
       input trellis_inner,
       input max_iter,

@@ -44,6 +44,7 @@ rtl/rsc_sync_fsm.sv
 rtl/rsc_sync_writer.sv
 rtl/rsc_frame_sync.sv
 rtl/rsc_ingress.sv
+rtl/rsc_crc_derive.sv
 rtl/rsc_job_engine.sv
 rtl/rsc_llr_store.sv
 rtl/rsc_regfile_stats.sv

@@ -214,8 +214,10 @@ package rsc_pkg;
     logic [S_MAX-1:0][STEP_W-1:0] rd_step;
     logic [S_MAX-1:0][3:0] rd_phase;
     logic [S_MAX-1:0][STEP_W-1:0] own_step;
-    logic [CRC_COLS-1:0][CRC_MAX_W-1:0] crc_cols;
   } slot_derived_t;
+
+  // CRC column matrix of a job, derived from its latched length and polynomial
+  typedef logic [CRC_COLS-1:0][CRC_MAX_W-1:0] crc_cols_t;
 
   // Extrinsic banks hold two values per word
   localparam int unsigned EXT_OFF_W = $clog2(N_MAX / S_SMALL);

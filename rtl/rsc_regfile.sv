@@ -577,10 +577,7 @@ module rsc_regfile
       commit_running <= 1'b0;
       commit_slot <= '0;
       slot_active <= '0;
-      // Keep the CRC columns through reset, because a job reads them only from a committed slot
-      for (int n = 0; n < SLOTS; n++) begin
-        slot_derived[n] <= '{crc_cols: slot_derived[n].crc_cols, default: '0};
-      end
+      slot_derived <= '0;
       slot_committed <= '0;
     end else begin
       if (commit_start) begin
@@ -704,27 +701,31 @@ module rsc_regfile
       .dropped(log_dropped)
   );
 
-  // Drive lanes S and up as zero, as the commit engine leaves them, so that their flops drop out
-  slot_derived_t [SLOTS-1:0] slot_der_out;
+  // Select the slot the job engine names, a slot past SLOTS reads as never committed
+  logic job_slot_ok;
+  logic [SLOT_INDEX_W-1:0] job_slot_index;
+  slot_derived_t job_slot_der;
 
+  assign job_slot_ok = (32'(cfg.sel_slot) < SLOTS);
+  assign job_slot_index = job_slot_ok ? SLOT_INDEX_W'(cfg.sel_slot) : '0;
+
+  // Drive lanes S and up as zero, as the commit engine leaves them, so that their flops drop out
   always_comb begin
-    slot_der_out = slot_derived;
-    for (int n = 0; n < SLOTS; n++) begin
-      for (int t = S; t < S_MAX; t++) begin
-        slot_der_out[n].qpp_bank_pi[t] = '0;
-        slot_der_out[n].qpp_bank_delta[t] = '0;
-        slot_der_out[n].rd_step[t] = '0;
-        slot_der_out[n].rd_phase[t] = '0;
-        slot_der_out[n].own_step[t] = '0;
-      end
+    job_slot_der = slot_derived[job_slot_index];
+    for (int t = S; t < S_MAX; t++) begin
+      job_slot_der.qpp_bank_pi[t] = '0;
+      job_slot_der.qpp_bank_delta[t] = '0;
+      job_slot_der.rd_step[t] = '0;
+      job_slot_der.rd_phase[t] = '0;
+      job_slot_der.own_step[t] = '0;
     end
   end
 
   // Active configuration to the datapath
   assign cfg.enable = ctrl_enable;
-  assign cfg.slot_committed = slot_committed;
-  assign cfg.slot_cfg = slot_active;
-  assign cfg.slot_der = slot_der_out;
+  assign cfg.slot_committed = job_slot_ok && slot_committed[job_slot_index];
+  assign cfg.slot_cfg = slot_active[job_slot_index];
+  assign cfg.slot_der = job_slot_der;
   assign cfg.trellis_outer = trellis_outer;
   assign cfg.trellis_inner = trellis_inner;
   assign job_active = cfg.job_active;

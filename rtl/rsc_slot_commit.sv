@@ -22,7 +22,6 @@ module rsc_slot_commit
   localparam int unsigned LANE_W = (LOG2_S > 0) ? LOG2_S : 1;
   localparam int unsigned MUL_COUNT_W = $clog2(N_W + 1);
   localparam int unsigned DIV_COUNT_W = $clog2(DIV_W + 1);
-  localparam int unsigned CRC_COUNT_W = $clog2(CRC_COLS);
   localparam int unsigned PHASE_W = 4;
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned WARMUP_INNER = 32;
@@ -36,7 +35,6 @@ module rsc_slot_commit
     ST_DIV_STEPS,
     ST_N,
     ST_LEGAL,
-    ST_CRC,
     ST_ENC,
     ST_LANE,
     ST_MUL_V,
@@ -75,7 +73,6 @@ module rsc_slot_commit
   logic [PUNCT_P_MAX-1:0] step_empty_next;
   logic pattern_ok_next;
   logic pattern_ok;
-  logic [CRC_MAX_W-1:0] crc_mask;
   logic [5:0] crc_len_bits;
 
   always_comb begin
@@ -98,7 +95,6 @@ module rsc_slot_commit
       CRC_32:  crc_len_bits = 6'd32;
       default: crc_len_bits = 6'd0;
     endcase
-    crc_mask = (crc_len_bits == 6'd32) ? '1 : ((CRC_MAX_W'(1) << crc_len_bits) - 1'b1);
   end
 
   // Static legality, registered in ST_PREP
@@ -118,10 +114,10 @@ module rsc_slot_commit
 
   assign kappa = prefix[PUNCT_P_MAX];
 
-  // The update rule passes through the commit untouched
-  logic unused_rule;
+  // The update rule and the polynomial pass through the commit untouched
+  logic unused_fields;
 
-  assign unused_rule = cfg.rule;
+  assign unused_fields = ^{cfg.rule, cfg.crc_poly};
 
   // Restoring divider shared by the step and kept-bit divisions
   logic [DIV_W-1:0] div_quotient;
@@ -152,9 +148,6 @@ module rsc_slot_commit
   value_t convert_value;
   logic [BANK_W-1:0] convert_bank;
   logic [LANE_W-1:0] lane;
-  logic [CRC_COUNT_W-1:0] crc_count;
-  logic [CRC_MAX_W-1:0] crc_column;
-  logic usable;
 
   // Position of a kept bit inside its period
   logic [COUNT_W-1:0] in_period;
@@ -175,15 +168,6 @@ module rsc_slot_commit
     found_step = STEP_W'(div_quotient) * STEP_W'(cfg.punct_period) + STEP_W'(period_step);
     if (both_kept) found_phase = {period_step, second_bit};
     else found_phase = {period_step, ~cfg.punct_mask[2*period_step]};
-  end
-
-  // Next CRC column
-  logic [CRC_MAX_W-1:0] crc_shifted;
-  logic crc_top;
-
-  always_comb begin
-    crc_top = (crc_len_bits == 6'd0) ? 1'b0 : crc_column[crc_len_bits-1];
-    crc_shifted = ((crc_column << 1) & crc_mask) ^ (crc_top ? (cfg.crc_poly & crc_mask) : '0);
   end
 
   // Step counts for the reader and owner divisions
@@ -217,9 +201,6 @@ module rsc_slot_commit
       convert_value <= '0;
       convert_bank <= '0;
       lane <= '0;
-      crc_count <= '0;
-      crc_column <= '0;
-      usable <= 1'b0;
     end else begin
       done <= 1'b0;
 
@@ -285,25 +266,15 @@ module rsc_slot_commit
           state <= ST_LEGAL;
         end
 
+        // Skip everything else for a slot that no job can use
         ST_LEGAL: begin
           derived.valid <= pattern_ok && (value_t'(cfg.qpp_f1) < n_value)
               && (value_t'(cfg.qpp_f2) < n_value);
-          usable <= pattern_ok && (value_t'(cfg.qpp_f1) < n_value)
-              && (value_t'(cfg.qpp_f2) < n_value) && derived.s_divides_n;
-          crc_column <= cfg.crc_poly & crc_mask;
-          crc_count <= '0;
-          state <= ST_CRC;
-        end
-
-        // Skip everything else for a slot that no job can use
-        ST_CRC: begin
-          if (!usable) begin
-            state <= ST_DONE;
+          if (pattern_ok && (value_t'(cfg.qpp_f1) < n_value) && (value_t'(cfg.qpp_f2) < n_value)
+              && derived.s_divides_n) begin
+            state <= ST_ENC;
           end else begin
-            derived.crc_cols <= {derived.crc_cols[CRC_COLS-2:0], crc_column};
-            crc_column <= crc_shifted;
-            crc_count <= crc_count + 1'b1;
-            if (crc_count == CRC_COUNT_W'(CRC_COLS - 1)) state <= ST_ENC;
+            state <= ST_DONE;
           end
         end
 

@@ -44,15 +44,13 @@ def check_slots(path):
             for _ in range(engines):
                 lanes.append([int(x) for x in lines[position].split()])
                 position += 1
-            cols = [int(lines[position + i]) for i in range(64)]
-            position += 64
             w, delta0, dd, off_pi, off_delta, off_dd, bank_dd, _ = values
             got = {
                 "w": w, "enc_delta0": delta0, "enc_dd": dd, "qpp_off_pi": off_pi,
                 "qpp_off_delta": off_delta, "qpp_off_dd": off_dd, "qpp_bank_dd": bank_dd,
                 "qpp_bank_pi": [lane[0] for lane in lanes], "qpp_bank_delta": [lane[1] for lane in lanes],
                 "rd_step": [lane[2] for lane in lanes], "rd_phase": [lane[3] for lane in lanes],
-                "own_step": [lane[4] for lane in lanes], "crc_cols": cols,
+                "own_step": [lane[4] for lane in lanes],
             }
             for name, value in got.items():
                 if list(model[name]) != value if isinstance(value, list) else model[name] != value:

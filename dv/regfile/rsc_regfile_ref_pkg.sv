@@ -59,15 +59,11 @@ package rsc_regfile_ref_pkg;
     slot_derived_t d;
     int n;
     int w;
-    int length;
     int steps;
     int first[];
     int step_of[];
     int phase_of[];
     int index;
-    logic [CRC_MAX_W-1:0] mask;
-    logic [CRC_MAX_W-1:0] poly;
-    logic [CRC_MAX_W-1:0] column;
 
     d = '0;
     n = kept_total(cfg);
@@ -77,17 +73,6 @@ package rsc_regfile_ref_pkg;
     d.s_divides_n = (n != 0) && (n % engines == 0);
     d.valid = slot_legal(cfg, n);
     if (!(d.valid && d.s_divides_n)) return d;
-
-    // CRC columns
-    length = crc_length(cfg.crc_len);
-    mask   = (length == 32) ? '1 : ((CRC_MAX_W'(1) << length) - 1);
-    poly   = cfg.crc_poly & mask;
-    column = poly;
-    for (int k = CRC_COLS - 1; k >= 0; k--) begin
-      d.crc_cols[k] = column;
-      if (length > 0 && column[length-1]) column = ((column << 1) & mask) ^ poly;
-      else column = (column << 1) & mask;
-    end
 
     // Encoder differences
     d.enc_delta0 = N_W'((int'(cfg.qpp_f1) + int'(cfg.qpp_f2)) % n);

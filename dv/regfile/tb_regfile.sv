@@ -137,6 +137,12 @@ module tb_regfile #(
     repeat (count) @(posedge clk);
   endtask
 
+  // Name a slot to the selection of the configuration interface and let it settle
+  task automatic select_slot(int slot);
+    cfg_if.sel_slot = SLOT_W'(slot);
+    #1;
+  endtask
+
   // APB master. Setup and access are driven at falling edges, and the response is taken at the rising edge.
   task automatic apb_transfer(input bit write, input logic [11:0] address, input logic [31:0] data,
                               input logic [3:0] strobe, output logic [31:0] rdata,
@@ -263,6 +269,7 @@ module tb_regfile #(
   // Drive the job engine and receive path sides to idle
   task automatic idle_inputs();
     cfg_if.job_active = 1'b0;
+    cfg_if.sel_slot = '0;
     job_if.sq_head = '0;
     job_if.cq_tail = '0;
     job_if.halted = 1'b0;
@@ -582,7 +589,8 @@ module tb_regfile #(
         expected.s_divides_n
         ));
 
-    actual = cfg_if.slot_der[slot];
+    select_slot(slot);
+    actual = cfg_if.slot_der;
     check(actual.generation == generation_seen[slot], $sformatf("%s: generation", label));
     actual.generation = '0;
     if (usable) begin
@@ -596,8 +604,8 @@ module tb_regfile #(
                  actual.qpp_bank_delta, expected.qpp_bank_delta);
         $display("  rd_step %h/%h rd_phase %h/%h own %h/%h", actual.rd_step, expected.rd_step,
                  actual.rd_phase, expected.rd_phase, actual.own_step, expected.own_step);
-        $display("  enc %0d %0d / %0d %0d crc_ok %0d", actual.enc_delta0, actual.enc_dd,
-                 expected.enc_delta0, expected.enc_dd, actual.crc_cols == expected.crc_cols);
+        $display("  enc %0d %0d / %0d %0d", actual.enc_delta0, actual.enc_dd, expected.enc_delta0,
+                 expected.enc_dd);
       end
     end else begin
       check(
@@ -614,14 +622,14 @@ module tb_regfile #(
     endcase
     active = cfg;
     active.crc_poly = cfg.crc_poly & poly_mask;
-    check(cfg_if.slot_cfg[slot] == active, $sformatf("%s: active copy", label));
-    check(cfg_if.slot_committed[slot], $sformatf("%s: committed flag", label));
+    check(cfg_if.slot_cfg == active, $sformatf("%s: active copy", label));
+    check(cfg_if.slot_committed, $sformatf("%s: committed flag", label));
 
     if (slot_log != 0) begin
       $fdisplay(slot_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", S, cfg.k,
                 cfg.punct_period, cfg.punct_mask, cfg.qpp_f1, cfg.qpp_f2, crc_length(cfg.crc_len),
-                cfg.crc_poly, cfg.scale, cfg_if.slot_der[slot].valid,
-                cfg_if.slot_der[slot].s_divides_n, cfg_if.slot_der[slot].n, usable);
+                cfg.crc_poly, cfg.scale, cfg_if.slot_der.valid, cfg_if.slot_der.s_divides_n,
+                cfg_if.slot_der.n, usable);
       if (usable) begin
         $fdisplay(slot_log, "  %0d %0d %0d %0d %0d %0d %0d %0d", actual.w, actual.enc_delta0,
                   actual.enc_dd, actual.qpp_off_pi, actual.qpp_off_delta, actual.qpp_off_dd,
@@ -631,7 +639,6 @@ module tb_regfile #(
                     actual.qpp_bank_delta[t], actual.rd_step[t], actual.rd_phase[t],
                     actual.own_step[t]);
         end
-        for (int k = 0; k < CRC_COLS; k++) $fdisplay(slot_log, "  %0d", actual.crc_cols[k]);
       end
     end
   endtask
@@ -651,7 +658,8 @@ module tb_regfile #(
       cfg = rate_cfg((S == 8) ? rates_k_large[rate] : rates_k_small[rate], rate);
       cfg = finish_cfg(cfg);
       commit_and_check(rate, cfg, $sformatf("rate %0d largest K", rate));
-      check(cfg_if.slot_der[rate].s_divides_n, $sformatf("rate %0d largest K passes S | N", rate));
+      select_slot(rate);
+      check(cfg_if.slot_der.s_divides_n, $sformatf("rate %0d largest K passes S | N", rate));
     end
 
     $display("slot: smallest blocks and edge cases");
@@ -666,13 +674,15 @@ module tb_regfile #(
     cfg.punct_mask = 16'hFFFF;
     cfg = finish_cfg(cfg);
     commit_and_check(3, cfg, "period 8 keeping every bit");
-    check(cfg_if.slot_der[3].valid, "period 8 keeping every bit is legal");
+    select_slot(3);
+    check(cfg_if.slot_der.valid, "period 8 keeping every bit is legal");
     cfg = rate_cfg(4000, 0);
     cfg.punct_period = 4'd8;
     cfg.punct_mask = 16'h5557;
     cfg = finish_cfg(cfg);
     commit_and_check(0, cfg, "period 8 at rate 8/9");
-    check(!cfg_if.slot_der[0].valid, "period 8 at rate 8/9 is illegal");
+    select_slot(0);
+    check(!cfg_if.slot_der.valid, "period 8 at rate 8/9 is illegal");
 
     $display("slot: illegal configurations");
     cfg = finish_cfg(rate_cfg(63, 0));
@@ -734,21 +744,29 @@ module tb_regfile #(
     wait_slot(3, cycles);
     generation_seen[1] = generation_seen[1] + 1'b1;
     generation_seen[3] = generation_seen[3] + 1'b1;
-    check(cfg_if.slot_der[3].n == derive(cfg, S).n && cfg_if.slot_der[1].n == derive(other, S).n,
-          "queued commits derive their own slots");
-    check(
-        cfg_if.slot_der[3].generation == generation_seen[3]
-          && cfg_if.slot_der[1].generation == generation_seen[1],
-        "queued commit generations");
+    select_slot(3);
+    check(cfg_if.slot_der.n == derive(cfg, S).n, "queued commit of slot 3 derives its own slot");
+    check(cfg_if.slot_der.generation == generation_seen[3], "queued commit generation of slot 3");
+    select_slot(1);
+    check(cfg_if.slot_der.n == derive(other, S).n, "queued commit of slot 1 derives its own slot");
+    check(cfg_if.slot_der.generation == generation_seen[1], "queued commit generation of slot 1");
+
+    $display("slot: selection follows the slot index within the clock");
+    for (int n = 0; n < NUM_SLOTS; n++) begin
+      select_slot(n);
+      check(cfg_if.slot_committed && cfg_if.slot_der.generation == generation_seen[n], $sformatf(
+            "selection of slot %0d", n));
+    end
 
     $display("slot: receive slot follows RX_SLOT");
     apb_write(REG_RX_SLOT, 32'd3);
     tick(3);
+    select_slot(3);
     check(
-        rx_if.rx_n == cfg_if.slot_der[3].n && rx_if.rx_w == cfg_if.slot_der[3].w
-          && rx_if.rx_generation == cfg_if.slot_der[3].generation,
+        rx_if.rx_n == cfg_if.slot_der.n && rx_if.rx_w == cfg_if.slot_der.w
+          && rx_if.rx_generation == cfg_if.slot_der.generation,
         "rx slot values");
-    check(rx_if.rx_slot_valid == (cfg_if.slot_der[3].valid && cfg_if.slot_der[3].s_divides_n),
+    check(rx_if.rx_slot_valid == (cfg_if.slot_der.valid && cfg_if.slot_der.s_divides_n),
           "rx slot usable flag");
   endtask
 
@@ -1400,8 +1418,11 @@ module tb_regfile #(
     apb_expect(REG_CTRL, 32'h0, "CTRL after reset");
     apb_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
     apb_expect(slot_addr(2, SLOT_OFS_K), 32'h0, "slot shadow after reset");
-    check(cfg_if.slot_committed == '0 && !cfg_if.trellis_outer.valid,
-          "nothing committed after reset");
+    for (int n = 0; n < NUM_SLOTS; n++) begin
+      select_slot(n);
+      check(!cfg_if.slot_committed, $sformatf("slot %0d not committed after reset", n));
+    end
+    check(!cfg_if.trellis_outer.valid, "no outer table after reset");
     check(!rx_if.rx_enable, "receive path disabled after reset");
 
     $display("reset: write in the first cycle after reset");

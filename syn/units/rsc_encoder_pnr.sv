@@ -11,6 +11,7 @@ module rsc_encoder_pnr
     input  logic          [    SLOT_W-1:0] job_slot,
     input  slot_cfg_t                      job_slot_cfg,
     input  slot_derived_t                  job_slot_der,
+    input  crc_cols_t                      job_crc_cols,
     input  trellis_t                       job_trellis_outer,
     input  trellis_t                       job_trellis_inner,
     input  logic          [    ITER_W-1:0] job_max_iter,
@@ -56,6 +57,7 @@ module rsc_encoder_pnr
   assign job.slot = job_slot;
   assign job.slot_cfg = job_slot_cfg;
   assign job.slot_der = job_slot_der;
+  assign job.crc_cols = job_crc_cols;
   assign job.trellis_outer = job_trellis_outer;
   assign job.trellis_inner = job_trellis_inner;
   assign job.max_iter = job_max_iter;

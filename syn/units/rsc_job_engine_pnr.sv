@@ -9,13 +9,17 @@ module rsc_job_engine_pnr
     input logic rst_n,
 
     // Slot configuration
-    input  logic                          cfg_enable,
-    input  logic          [NUM_SLOTS-1:0] cfg_slot_committed,
-    input  slot_cfg_t     [NUM_SLOTS-1:0] cfg_slot_cfg,
-    input  slot_derived_t [NUM_SLOTS-1:0] cfg_slot_der,
-    input  trellis_t                      cfg_trellis_outer,
-    input  trellis_t                      cfg_trellis_inner,
-    output logic                          cfg_job_active,
+    input  logic                       cfg_enable,
+    output logic          [SLOT_W-1:0] cfg_sel_slot,
+    input  logic                       cfg_slot_committed,
+    input  slot_cfg_t                  cfg_slot_cfg,
+    input  slot_derived_t              cfg_slot_der,
+    input  trellis_t                   cfg_trellis_outer,
+    input  trellis_t                   cfg_trellis_inner,
+    output logic                       cfg_job_active,
+
+    // CRC matrix, one register shared by the decoder and the encoder
+    output crc_cols_t job_crc_cols,
 
     // Rings and error log
     input  logic    [AXI_ADDR_W-1:0] ctl_sq_base,
@@ -124,6 +128,7 @@ module rsc_job_engine_pnr
 
   // Slot configuration
   assign cfg.enable = cfg_enable;
+  assign cfg_sel_slot = cfg.sel_slot;
   assign cfg.slot_committed = cfg_slot_committed;
   assign cfg.slot_cfg = cfg_slot_cfg;
   assign cfg.slot_der = cfg_slot_der;
@@ -185,7 +190,8 @@ module rsc_job_engine_pnr
   assign cpl_wr.rsp_err = cpl_wr_rsp_err;
   assign cpl_wr.rsp_resp = cpl_wr_rsp_resp;
 
-  // Decoder job
+  // Decoder job, the encoder's matrix is the same register
+  assign job_crc_cols = dec.crc_cols;
   assign dec_start = dec.start;
   assign dec_slot = dec.slot;
   assign dec_slot_cfg = dec.slot_cfg;

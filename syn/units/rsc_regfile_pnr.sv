@@ -25,13 +25,14 @@ module rsc_regfile_pnr
     output logic                  irq,
 
     // Slot configuration
-    output logic                      cfg_enable,
-    output logic          [SLOTS-1:0] cfg_slot_committed,
-    output slot_cfg_t     [SLOTS-1:0] cfg_slot_cfg,
-    output slot_derived_t [SLOTS-1:0] cfg_slot_der,
-    output trellis_t                  cfg_trellis_outer,
-    output trellis_t                  cfg_trellis_inner,
-    input  logic                      cfg_job_active,
+    output logic                       cfg_enable,
+    input  logic          [SLOT_W-1:0] cfg_sel_slot,
+    output logic                       cfg_slot_committed,
+    output slot_cfg_t                  cfg_slot_cfg,
+    output slot_derived_t              cfg_slot_der,
+    output trellis_t                   cfg_trellis_outer,
+    output trellis_t                   cfg_trellis_inner,
+    input  logic                       cfg_job_active,
 
     // Receive path
     output logic                                          rx_enable,
@@ -80,12 +81,13 @@ module rsc_regfile_pnr
     input  logic    [AXI_ADDR_W-1:0] job_err_addr
 );
 
-  rsc_cfg_if #(.SLOTS(SLOTS)) cfg ();
+  rsc_cfg_if cfg ();
   rsc_rx_cfg_if rx ();
   rsc_job_ctl_if job ();
 
   // Slot configuration
   assign cfg_enable = cfg.enable;
+  assign cfg.sel_slot = cfg_sel_slot;
   assign cfg_slot_committed = cfg.slot_committed;
   assign cfg_slot_cfg = cfg.slot_cfg;
   assign cfg_slot_der = cfg.slot_der;
