@@ -25,7 +25,10 @@ module rsc_job_engine_cov
     input logic           cpl_req_ready,
     input logic           cpl_rsp_valid,
     input logic           dec_start,
-    input logic           enc_start
+    input logic           enc_start,
+    input logic           crc_check,
+    input logic           crc_start,
+    input logic           crc_last_step
 );
 
   logic [15:0] sq_mask;
@@ -35,6 +38,9 @@ module rsc_job_engine_cov
   logic        fetching;
   logic        held;
   logic        writing;
+  logic        deriving;
+  logic        rec_valid_q;
+  logic        abandoned;
 
   assign sq_mask = 16'((32'(1) << sq_log2_size) - 1);
   assign cq_mask = 16'((32'(1) << cq_log2_size) - 1);
@@ -42,11 +48,14 @@ module rsc_job_engine_cov
   // Track ring indices and job phases
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sq_head_q <= '0;
-      cq_tail_q <= '0;
-      fetching  <= 1'b0;
-      held      <= 1'b0;
-      writing   <= 1'b0;
+      sq_head_q   <= '0;
+      cq_tail_q   <= '0;
+      fetching    <= 1'b0;
+      held        <= 1'b0;
+      writing     <= 1'b0;
+      deriving    <= 1'b0;
+      rec_valid_q <= 1'b0;
+      abandoned   <= 1'b0;
     end else begin
       sq_head_q <= sq_head;
       cq_tail_q <= cq_tail;
@@ -56,6 +65,11 @@ module rsc_job_engine_cov
       else if (dec_start || enc_start || cpl_req_valid) held <= 1'b0;
       if (cpl_req_valid && cpl_req_ready) writing <= 1'b1;
       else if (cpl_rsp_valid) writing <= 1'b0;
+      if (crc_check) deriving <= crc_start;
+      else if (crc_last_step) deriving <= 1'b0;
+      rec_valid_q <= rec_valid;
+      if (crc_check) abandoned <= 1'b0;
+      else if (cpl_req_valid && deriving) abandoned <= 1'b1;
     end
   end
 
@@ -95,6 +109,14 @@ module rsc_job_engine_cov
   c_abort_cpl_write :
   cover property (@(posedge clk) disable iff (!rst_n) abort_req && writing);
 
+  // CRC derivation in the job start
+  c_abort_derive :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_req && deriving);
+  c_frame_during_derive :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_valid_q && deriving);
+  c_check_after_abandoned :
+  cover property (@(posedge clk) disable iff (!rst_n) crc_check && abandoned);
+
 endmodule
 
 bind rsc_job_engine rsc_job_engine_cov u_rsc_job_engine_cov (
@@ -119,5 +141,8 @@ bind rsc_job_engine rsc_job_engine_cov u_rsc_job_engine_cov (
     .cpl_req_ready  (cpl_wr.req_ready),
     .cpl_rsp_valid  (cpl_wr.rsp_valid),
     .dec_start      (dec.start),
-    .enc_start      (enc.start)
+    .enc_start      (enc.start),
+    .crc_check      (crc_check),
+    .crc_start      (crc_start),
+    .crc_last_step  (crc_last_step)
 );

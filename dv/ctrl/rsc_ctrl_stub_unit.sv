@@ -42,6 +42,7 @@ module rsc_ctrl_stub_unit
   longint unsigned data_cycle;
   rsc_pkg::slot_cfg_t start_cfg;
   logic [GEN_W-1:0] start_generation;
+  crc_cols_t start_crc_cols;
   frame_rec_t start_frame;
   logic [AXI_ADDR_W-1:0] start_out_addr;
   logic [AXI_ADDR_W-1:0] start_in_addr;
@@ -109,6 +110,12 @@ module rsc_ctrl_stub_unit
       job.done <= 1'b0;
       rd.data_ready <= 1'b1;
 
+      // The shared CRC matrix holds still from start until done
+      if (state != U_IDLE && job.crc_cols != start_crc_cols) begin
+        $display("FAIL stub: CRC matrix changed during a job at cycle %0d", cycle);
+        errors++;
+      end
+
       // Watch the stop request
       if (state != U_IDLE && job.stop && !stopped) begin
         stopped = 1'b1;
@@ -174,6 +181,7 @@ module rsc_ctrl_stub_unit
             start_cycle = cycle;
             start_cfg = job.slot_cfg;
             start_generation = job.slot_der.generation;
+            start_crc_cols = job.crc_cols;
             start_frame = job.frame;
             start_out_addr = job.out_addr;
             start_in_addr = job.in_addr;

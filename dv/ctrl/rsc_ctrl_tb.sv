@@ -19,6 +19,9 @@ module rsc_ctrl_tb #(
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
+  // Clocks from the last descriptor beat to the start pulse, with the CRC matrix derived before it
+  localparam longint unsigned DISPATCH_CLOCKS = 10;
+
   typedef struct {
     int unsigned index;
     logic [31:0] tag;
@@ -232,6 +235,15 @@ module rsc_ctrl_tb #(
     end
   end
 
+  // Register file model, the slot named by the engine is selected within the clock
+  slot_cfg_t [NUM_SLOTS-1:0] slot_cfg_q;
+  slot_derived_t [NUM_SLOTS-1:0] slot_der_q;
+  logic [NUM_SLOTS-1:0] slot_committed_q;
+
+  assign cfg.slot_committed = slot_committed_q[cfg.sel_slot];
+  assign cfg.slot_cfg = slot_cfg_q[cfg.sel_slot];
+  assign cfg.slot_der = slot_der_q[cfg.sel_slot];
+
   // Firmware model
 
   int unsigned sq_tail;
@@ -316,10 +328,10 @@ module rsc_ctrl_tb #(
       generation[n] = GEN_W'(8'h10 * n + 1);
       slot_der.generation = generation[n];
       slot_der.n = N_W'(2 * (1024 * (n + 1) + 4));
-      cfg.slot_cfg[n] <= slot_cfg;
-      cfg.slot_der[n] <= slot_der;
+      slot_cfg_q[n] <= slot_cfg;
+      slot_der_q[n] <= slot_der;
     end
-    cfg.slot_committed <= '1;
+    slot_committed_q <= '1;
     cfg.trellis_outer <= '0;
     cfg.trellis_inner <= '0;
     cfg.trellis_outer.valid <= 1'b1;
@@ -575,6 +587,97 @@ module rsc_ctrl_tb #(
     end
   end
 
+  // CRC matrix of a job from the long division of x^(L + 63 - k) by x^L + POLY
+  function automatic crc_cols_t reference_cols(crc_len_e crc_len, logic [31:0] poly);
+    crc_cols_t cols;
+    int length;
+    logic [127:0] divisor;
+    logic [127:0] value;
+    cols = '0;
+    case (crc_len)
+      CRC_16:  length = 16;
+      CRC_24:  length = 24;
+      CRC_32:  length = 32;
+      default: length = 0;
+    endcase
+    if (length == 0) return cols;
+    divisor = (128'(1) << length) | 128'(poly & 32'((64'(1) << length) - 1));
+    for (int k = 0; k < CRC_COLS; k++) begin
+      value = 128'(1) << (length + CRC_COLS - 1 - k);
+      for (int b = 127; b >= length; b--) begin
+        if (value[b]) value = value ^ (divisor << (b - length));
+      end
+      cols[k] = value[31:0];
+    end
+    return cols;
+  endfunction
+
+  typedef struct {
+    crc_len_e crc_len;
+    logic [31:0] poly;
+    bit encoder;
+  } crc_expect_t;
+
+  // Matrices expected at the start pulses, in order, while crc_watch is set
+  bit crc_watch;
+  crc_expect_t crc_expect[$];
+  longint unsigned last_beat_cycle;
+  longint unsigned start_cycle;
+  longint unsigned cpl_req_cycle;
+  int unsigned crc_checked;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (desc_rd.data_valid && desc_rd.data_ready && desc_rd.data_last) last_beat_cycle = cycle;
+      if (cpl_wr.req_valid && cpl_wr.req_ready) cpl_req_cycle = cycle;
+
+      // No start pulse before the derivation of its own job is complete
+      if (dec_job.start || enc_job.start) begin
+        start_cycle = cycle;
+        if (cycle < last_beat_cycle + DISPATCH_CLOCKS) begin
+          $display("FAIL %s: start %0d clocks after the last descriptor beat, at least %0d",
+                   test_name, cycle - last_beat_cycle, DISPATCH_CLOCKS);
+          errors++;
+        end
+        if (enc_job.start && cycle != last_beat_cycle + DISPATCH_CLOCKS) begin
+          $display("FAIL %s: ENCODE start %0d clocks after the last descriptor beat, expected %0d",
+                   test_name, cycle - last_beat_cycle, DISPATCH_CLOCKS);
+          errors++;
+        end
+      end
+
+      // Matrix at the start pulse against the independent derivation
+      if (crc_watch && (dec_job.start || enc_job.start)) begin
+        crc_expect_t e;
+        crc_cols_t   got;
+        got = enc_job.start ? enc_job.crc_cols : dec_job.crc_cols;
+        if (crc_expect.size() == 0) begin
+          $display("FAIL %s: start pulse without an expected CRC matrix", test_name);
+          errors++;
+        end else begin
+          e = crc_expect.pop_front();
+          crc_checked++;
+          if (e.encoder != enc_job.start) begin
+            $display("FAIL %s: start pulse to the %s, expected the %s", test_name,
+                     enc_job.start ? "encoder" : "decoder", e.encoder ? "encoder" : "decoder");
+            errors++;
+          end
+          if (got != reference_cols(e.crc_len, e.poly)) begin
+            for (int k = CRC_COLS - 1; k >= 0; k--) begin
+              if (got[k] != reference_cols(e.crc_len, e.poly) [k]) begin
+                $display("FAIL %s: CRC length code %0d poly %h column %0d is %h, expected %h",
+                         test_name, e.crc_len, e.poly, k, got[k], reference_cols(e.crc_len, e.poly
+                         ) [k]);
+                break;
+              end
+            end
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
   // Check the cycles from a stop cause to completion written and ready
   task automatic check_bound(string what, longint unsigned cause);
     longint unsigned took;
@@ -637,19 +740,19 @@ module rsc_ctrl_tb #(
     end
 
     // Slot not committed
-    cfg.slot_committed[2] <= 1'b0;
+    slot_committed_q[2] <= 1'b0;
     index = sq_tail;
     expect_job(index, 32'h5107, ST_DESC_ERR, 1'b0, 1'b0, '0);
     post(OP_DECODE, 2, 8, 2'b00, 32'h5107, OUT_BASE, 64'h0);
     wait_done();
     check_err("uncommitted slot", ERR_SRC_DESC, DESC_SLOT, index, 32'h5107,
               SQ_BASE + 64'(index * 32));
-    cfg.slot_committed[2] <= 1'b1;
+    slot_committed_q[2] <= 1'b1;
 
     // Slot invalid
-    der = cfg.slot_der[3];
+    der = slot_der_q[3];
     der.valid = 1'b0;
-    cfg.slot_der[3] <= der;
+    slot_der_q[3] <= der;
     index = sq_tail;
     encode_job(3, 32'h5108, ST_DESC_ERR, 1'b0);
     wait_done();
@@ -658,7 +761,7 @@ module rsc_ctrl_tb #(
 
     // S does not divide N, for DECODE and ENCODE
     der.s_divides_n = 1'b0;
-    cfg.slot_der[3] <= der;
+    slot_der_q[3] <= der;
     @(posedge clk);
     index = sq_tail;
     expect_job(index, 32'h5d1, ST_DESC_ERR, 1'b0, 1'b0, '0);
@@ -672,7 +775,7 @@ module rsc_ctrl_tb #(
     check_err("S divides N encode", ERR_SRC_DESC, DESC_S_DIVIDES_N, index, 32'h5d2,
               SQ_BASE + 64'(index * 32));
     der.s_divides_n = 1'b1;
-    cfg.slot_der[3] <= der;
+    slot_der_q[3] <= der;
 
     // Iteration limit, checked for DECODE only
     for (int unsigned i = 0; i < 3; i++) begin
@@ -809,14 +912,14 @@ module rsc_ctrl_tb #(
     test_name = "slot_latch";
     $display("[%0d] %s: commit during a job", cycle, test_name);
     u_dec.duration = 400;
-    original = cfg.slot_cfg[1];
+    original = slot_cfg_q[1];
     decode_job(1, 32'h1a7c, ST_OK, 1'b1);
     wait (u_dec.starts != 0 && dec_job.start);
     @(posedge clk);
-    der = cfg.slot_der[1];
+    der = slot_der_q[1];
     der.generation = der.generation + 1;
-    cfg.slot_der[1]   <= der;
-    cfg.slot_cfg[1].k <= original.k + 1;
+    slot_der_q[1]   <= der;
+    slot_cfg_q[1].k <= original.k + 1;
     repeat (50) @(posedge clk);
     if (dec_job.slot_cfg != original || dec_job.slot_der.generation != generation[1]) begin
       $display("FAIL %s: job fields changed after a commit", test_name);
@@ -824,7 +927,7 @@ module rsc_ctrl_tb #(
     end
     wait_done();
     generation[1] = der.generation;
-    cfg.slot_cfg[1] <= original;
+    slot_cfg_q[1] <= original;
     u_dec.duration = 30;
 
     // A commit between capture and check gives DESC_ERR and releases the frame
@@ -1233,6 +1336,153 @@ module rsc_ctrl_tb #(
     check_no_err("bound");
   endtask
 
+  // CRC matrix per job: lengths alternating back to back, after DESC_ERR, after aborts in the
+  // derivation, and frames arriving or mismatching during it
+  task automatic set_crc(int unsigned slot, crc_len_e crc_len, logic [31:0] poly);
+    slot_cfg_t c;
+    c = slot_cfg_q[slot];
+    c.crc_len = crc_len;
+    c.crc_poly = poly;
+    slot_cfg_q[slot] <= c;
+  endtask
+
+  function automatic void expect_crc(int unsigned slot, bit encoder);
+    crc_expect.push_back('{slot_cfg_q[slot].crc_len, slot_cfg_q[slot].crc_poly, encoder});
+  endfunction
+
+  task automatic wait_last_beat();
+    do @(posedge clk); while (!(desc_rd.data_valid && desc_rd.data_ready && desc_rd.data_last));
+  endtask
+
+  // Abort visible in the clock that lies the given number of clocks after the check clock
+  task automatic abort_after_check(int unsigned index, int unsigned clocks);
+    wait_last_beat();
+    repeat (clocks) @(posedge clk);
+    abort(index);
+  endtask
+
+  task automatic test_crc_derive();
+    int unsigned index;
+    int unsigned latencies[3] = '{0, 1, 40};
+    frame_rec_t  kept;
+    frame_rec_t  f;
+    test_name = "crc_derive";
+    $display("[%0d] %s: CRC-16, CRC-32, CRC-24 and none on slots 0 to 3", cycle, test_name);
+    set_crc(0, CRC_16, 32'h0000_1021);
+    set_crc(1, CRC_32, 32'h04C1_1DB7);
+    set_crc(2, CRC_24, 32'h0086_4CFB);
+    set_crc(3, CRC_NONE, 32'hFFFF_FFFF);
+    @(posedge clk);
+    crc_watch = 1'b1;
+    crc_checked = 0;
+    u_dec.duration = 10;
+    u_enc.duration = 10;
+    u_dec.bursts = 1;
+    u_enc.bursts = 1;
+
+    foreach (latencies[l]) begin
+      u_mem.read_latency  = latencies[l];
+      u_mem.write_latency = latencies[l];
+      $display("[%0d] %s: memory latency %0d, back-to-back jobs alternating lengths", cycle,
+               test_name, latencies[l]);
+      for (int unsigned j = 0; j < 16; j++) begin
+        int unsigned slot;
+        slot = (j + l) % NUM_SLOTS;
+        if (j % 2 == 0) begin
+          expect_crc(slot, 1'b0);
+          decode_job(slot, 32'hCC00_0000 + 32'(l << 8) + j, ST_OK, 1'b1);
+        end else begin
+          expect_crc(slot, 1'b1);
+          encode_job(slot, 32'hCC00_0000 + 32'(l << 8) + j, ST_OK, 1'b1);
+        end
+      end
+      wait_done();
+
+      // A DESC_ERR job starts no derivation, the next ENCODE still waits for its own
+      $display("[%0d] %s: memory latency %0d, ENCODE after a DESC_ERR job", cycle, test_name,
+               latencies[l]);
+      expect_crc(0, 1'b0);
+      decode_job(0, 32'hCD00_0000 + 32'(l << 8), ST_OK, 1'b1);
+      index = sq_tail;
+      expect_job(index, 32'hCD00_0001 + 32'(l << 8), ST_DESC_ERR, 1'b0, 1'b0, '0);
+      post(8'h42, 0, 8, 2'b00, 32'hCD00_0001 + 32'(l << 8), OUT_BASE, 64'h0);
+      expect_crc(1, 1'b1);
+      encode_job(1, 32'hCD00_0002 + 32'(l << 8), ST_OK, 1'b1);
+      expect_crc(2, 1'b0);
+      decode_job(2, 32'hCD00_0003 + 32'(l << 8), ST_OK, 1'b1);
+      wait_done();
+      void'(err_log.pop_front());
+
+      // An abort in each clock of the derivation, then a job on another length
+      for (int unsigned k = 0; k <= 8; k++) begin
+        index = sq_tail;
+        encode_job(1, 32'hCE00_0000 + 32'(l << 8) + k, ST_ABORTED, 1'b0);
+        expect_crc(2, 1'b1);
+        encode_job(2, 32'hCE00_1000 + 32'(l << 8) + k, ST_OK, 1'b1);
+        abort_after_check(index, k);
+        wait_done();
+      end
+
+      // An aborted DECODE in the derivation leaves its frame, which the next DECODE decodes
+      $display("[%0d] %s: memory latency %0d, DECODE aborted in its derivation", cycle, test_name,
+               latencies[l]);
+      kept = make_frame(0, generation[0], -2, 1'b1, 1'b0);
+      frame_q.push_back(kept);
+      index = sq_tail;
+      expect_job(index, 32'hCF00_0000 + 32'(l << 8), ST_ABORTED, 1'b0, 1'b0, '0);
+      post(OP_DECODE, 0, 8, 2'b11, 32'hCF00_0000 + 32'(l << 8), OUT_BASE, 64'h0);
+      abort_after_check(index, 1);
+      wait_done();
+      if (frame_q.size() != 1) begin
+        $display("FAIL %s: DECODE aborted before dispatch did not leave its frame", test_name);
+        errors++;
+      end
+      expect_crc(0, 1'b0);
+      index = sq_tail;
+      expect_job(index, 32'hCF00_0001 + 32'(l << 8), ST_OK, 1'b1, 1'b0, kept);
+      post(OP_DECODE, 0, 8, 2'b11, 32'hCF00_0001 + 32'(l << 8), OUT_BASE, 64'h0);
+      wait_done();
+
+      // A frame record arriving in the derivation waits for the matrix
+      expect_crc(2, 1'b0);
+      f = make_frame(2, generation[2], 3, 1'b0, 1'b1);
+      index = sq_tail;
+      expect_job(index, 32'hCF00_0002 + 32'(l << 8), ST_OK, 1'b1, 1'b0, f);
+      post(OP_DECODE, 2, 8, 2'b11, 32'hCF00_0002 + 32'(l << 8), OUT_BASE, 64'h0);
+      wait_last_beat();
+      repeat (3) @(posedge clk);
+      frame_q.push_back(f);
+      wait_done();
+
+      // A mismatched frame in the derivation completes DESC_ERR without waiting for it
+      frame_q.push_back(make_frame(3, generation[3] + 1, 0, 1'b0, 1'b0));
+      index = sq_tail;
+      expect_job(index, 32'hCF00_0003 + 32'(l << 8), ST_DESC_ERR, 1'b0, 1'b0, '0);
+      post(OP_DECODE, 3, 8, 2'b00, 32'hCF00_0003 + 32'(l << 8), OUT_BASE, 64'h0);
+      wait_last_beat();
+      wait (cpl_wr.req_valid && cpl_wr.req_ready);
+      if (cycle >= last_beat_cycle + DISPATCH_CLOCKS) begin
+        $display("FAIL %s: frame DESC_ERR waited for the derivation", test_name);
+        errors++;
+      end
+      expect_crc(1, 1'b1);
+      encode_job(1, 32'hCF00_0004 + 32'(l << 8), ST_OK, 1'b1);
+      wait_done();
+      check_err("frame in the derivation", ERR_SRC_DESC, DESC_FRAME, index,
+                32'hCF00_0003 + 32'(l << 8), SQ_BASE + 64'(index * 32));
+    end
+
+    if (crc_expect.size() != 0) begin
+      $display("FAIL %s: %0d expected start pulses never came", test_name, crc_expect.size());
+      errors++;
+    end
+    $display("[%0d] %s: %0d matrices checked at their start pulses", cycle, test_name, crc_checked);
+    crc_watch = 1'b0;
+    u_mem.read_latency = 40;
+    u_mem.write_latency = 40;
+    check_no_err("CRC derivation");
+  endtask
+
   // Reset in mid-traffic, with register writes and an abort in the first cycle after it
   task automatic test_reset();
     frame_rec_t first;
@@ -1312,6 +1562,9 @@ module rsc_ctrl_tb #(
     ready_cycle = 0;
     fetch_cycle = 0;
     cpl_requests = 0;
+    crc_watch = 1'b0;
+    crc_checked = 0;
+    last_beat_cycle = 0;
     auto_reap = 1'b1;
     test_name = "setup";
     if (!$value$plusargs("test=%s", only)) only = "all";
@@ -1360,6 +1613,10 @@ module rsc_ctrl_tb #(
     if (selected(only, "reset")) begin
       fresh_start();
       test_reset();
+    end
+    if (selected(only, "crc_derive")) begin
+      fresh_start();
+      test_crc_derive();
     end
 
     // Every posted job has its completion

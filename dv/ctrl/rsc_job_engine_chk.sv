@@ -29,7 +29,9 @@ module rsc_job_engine_chk
     input logic                  dec_done,
     input logic                  enc_start,
     input logic                  enc_stop,
-    input logic                  enc_done
+    input logic                  enc_done,
+    input logic                  crc_check,
+    input logic                  crc_done
 );
 
   logic               dec_running;
@@ -67,6 +69,12 @@ module rsc_job_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) fetches == completions ||
                    fetches == completions + 1)
   else $error("%m: %0d descriptors fetched for %0d completions", fetches, completions);
+
+  // A start pulse needs the whole CRC matrix of its own job, and the check clock clears the flag
+  assert property (@(posedge clk) disable iff (!rst_n) dec_start || enc_start |-> crc_done)
+  else $error("%m: start pulse before the CRC matrix of the job is complete");
+  assert property (@(posedge clk) disable iff (!rst_n) crc_check |=> !crc_done)
+  else $error("%m: CRC done flag survived the check clock");
 
   // Start pulses are one clock, stop only while a unit runs
   assert property (@(posedge clk) disable iff (!rst_n) dec_start |=> !dec_start)
@@ -140,5 +148,7 @@ bind rsc_job_engine rsc_job_engine_chk u_rsc_job_engine_chk (
     .dec_done      (dec.done),
     .enc_start     (enc.start),
     .enc_stop      (enc.stop),
-    .enc_done      (enc.done)
+    .enc_done      (enc.done),
+    .crc_check     (crc_check),
+    .crc_done      (crc_done)
 );

@@ -3,7 +3,7 @@
 module rsc_job_engine_fchk
   import rsc_pkg::*;
 #(
-    parameter int unsigned OWN_BOUND = 15
+    parameter int unsigned OWN_BOUND = 23
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +30,7 @@ module rsc_job_engine_fchk
     input logic                  desc_data_valid,
     input logic                  desc_data_ready,
     input logic                  desc_data_last,
+    input logic                  desc_data_err,
 
     // Completion write
     input logic                  cpl_req_valid,
@@ -47,7 +48,10 @@ module rsc_job_engine_fchk
     input logic dec_done,
     input logic enc_start,
     input logic enc_done,
-    input logic frame_wait
+    input logic frame_wait,
+
+    // CRC derivation
+    input logic crc_done
 );
 
   localparam int unsigned INDEX_W = 16;
@@ -55,6 +59,8 @@ module rsc_job_engine_fchk
   localparam int unsigned CPL_SHIFT = 4;
   localparam int unsigned SQ_INDEX_LSB = 48;
   localparam int unsigned OWN_W = $clog2(OWN_BOUND + 2);
+  localparam int unsigned DERIVE_CLOCKS = 8;
+  localparam int unsigned DERIVE_W = $clog2(DERIVE_CLOCKS + 1);
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -168,6 +174,32 @@ module rsc_job_engine_fchk
     end
   end
 
+  // Count the clocks since the check clock, the clock after the last beat of a fetch without an
+  // error response
+  logic fetch_bad;
+  logic check_clock;
+  logic after_check;
+  logic [DERIVE_W-1:0] derive_clocks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_bad     <= 1'b0;
+      check_clock   <= 1'b0;
+      after_check   <= 1'b0;
+      derive_clocks <= '0;
+    end else begin
+      if (fetch_take) fetch_bad <= 1'b0;
+      else if (desc_data_valid && desc_data_ready && desc_data_err) fetch_bad <= 1'b1;
+      check_clock <= fetch_end && !fetch_bad && !desc_data_err;
+      after_check <= check_clock;
+      if (check_clock) begin
+        derive_clocks <= '0;
+      end else if (derive_clocks != DERIVE_W'(DERIVE_CLOCKS)) begin
+        derive_clocks <= derive_clocks + DERIVE_W'(1);
+      end
+    end
+  end
+
   // Check values
   logic fetch_in_order;
   logic entry_in_order;
@@ -203,6 +235,13 @@ module rsc_job_engine_fchk
 
   f_own_cycles :
   assert property (@(posedge clk) !rst_n || own_cycles <= OWN_W'(OWN_BOUND));
+
+  f_start_after_derivation :
+  assert property (@(posedge clk) !rst_n || !(dec_start || enc_start) ||
+                   (crc_done && derive_clocks == DERIVE_W'(DERIVE_CLOCKS)));
+
+  f_done_cleared_at_check :
+  assert property (@(posedge clk) !rst_n || !after_check || !crc_done);
 `else
   a_fetch_after_completion :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_take |-> jobs_open == '0)
@@ -240,6 +279,15 @@ module rsc_job_engine_fchk
   a_own_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) own_cycles <= OWN_W'(OWN_BOUND))
   else $error("job engine spent more than %0d cycles of its own on a job", OWN_BOUND);
+
+  a_start_after_derivation :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_start || enc_start |->
+      crc_done && derive_clocks == DERIVE_W'(DERIVE_CLOCKS))
+  else $error("start %0d clocks after the check clock, CRC done %0d", derive_clocks, crc_done);
+
+  a_done_cleared_at_check :
+  assert property (@(posedge clk) disable iff (!rst_n) after_check |-> !crc_done)
+  else $error("CRC done flag still set in the clock after the check");
 `endif
 
 endmodule
@@ -266,6 +314,7 @@ bind rsc_job_engine rsc_job_engine_fchk u_job_engine_fchk (
     .desc_data_valid(desc_rd.data_valid),
     .desc_data_ready(desc_rd.data_ready),
     .desc_data_last (desc_rd.data_last),
+    .desc_data_err  (desc_rd.data_err),
     .cpl_req_valid  (cpl_wr.req_valid),
     .cpl_req_ready  (cpl_wr.req_ready),
     .cpl_req_addr   (cpl_wr.req_addr),
@@ -279,5 +328,6 @@ bind rsc_job_engine rsc_job_engine_fchk u_job_engine_fchk (
     .dec_done       (dec.done),
     .enc_start      (enc.start),
     .enc_done       (enc.done),
-    .frame_wait     (state == ST_FRAME_WAIT && !frames.rec_valid)
+    .frame_wait     (state == ST_FRAME_WAIT && !frames.rec_valid),
+    .crc_done       (crc_done)
 );

@@ -4,7 +4,7 @@ module rsc_job_engine_fh
   import rsc_pkg::*;
 #(
     parameter int unsigned LATENCY = 2,
-    parameter int unsigned TOTAL_BOUND = 35,
+    parameter int unsigned TOTAL_BOUND = 43,
     localparam int unsigned FIELD_W = 32,
     localparam int unsigned BASE_W = 12
 ) (
@@ -88,20 +88,18 @@ module rsc_job_engine_fh
     end
   end
 
-  // Connect the register file side
+  // Connect the register file side, selecting the slot the engine names
   rsc_cfg_if cfg ();
   rsc_job_ctl_if ctl ();
 
   always_comb begin
     cfg.enable = enable;
-    cfg.slot_committed = slot_committed;
+    cfg.slot_committed = slot_committed[cfg.sel_slot];
     cfg.slot_cfg = '0;
     cfg.slot_der = '0;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      cfg.slot_der[slot].valid = slot_valid[slot];
-      cfg.slot_der[slot].s_divides_n = slot_divides[slot];
-      cfg.slot_der[slot].generation = slot_generation;
-    end
+    cfg.slot_der.valid = slot_valid[cfg.sel_slot];
+    cfg.slot_der.s_divides_n = slot_divides[cfg.sel_slot];
+    cfg.slot_der.generation = slot_generation;
     cfg.trellis_outer = '0;
     cfg.trellis_outer.valid = outer_valid;
     cfg.trellis_inner = '0;
