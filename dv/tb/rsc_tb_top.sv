@@ -238,6 +238,33 @@ module rsc_tb_top #(
   `include "rsc_tb_fw.svh"
   `include "rsc_tb_tests.svh"
 
+  // Check the clocks from the last beat of a descriptor read to the first read of ENCODE data
+  localparam longint unsigned ENCODE_READ_CLOCKS = 13;
+  localparam logic [3:0] ID_DESC_READ = 4'd0;
+  localparam logic [3:0] ID_DATA_READ = 4'd1;
+  longint unsigned desc_last_cycle;
+  bit desc_read_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_read_seen <= 1'b0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == ID_DESC_READ) begin
+        desc_last_cycle <= cycle;
+        desc_read_seen  <= 1'b1;
+      end
+      if (desc_read_seen && m_axi_arvalid && m_axi_arid == ID_DATA_READ) begin
+        desc_read_seen <= 1'b0;
+        if (cycle - desc_last_cycle != ENCODE_READ_CLOCKS) begin
+          $display(
+              "FAIL first ENCODE data read %0d clocks after the last descriptor beat, expected %0d",
+              cycle - desc_last_cycle, ENCODE_READ_CLOCKS);
+          errors++;
+        end
+      end
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle == max_cycles) begin
