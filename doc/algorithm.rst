@@ -411,7 +411,8 @@ hard decision of the stored channel LLR of symbol ``i``.
 Slot derivations
 ----------------
 
-The commit of a slot derives the values below once. The decoder never derives them per job.
+The commit of a slot derives the values below once, and jobs on the slot use them without deriving them again. The
+CRC column matrix is the exception (see Job derivations).
 
 ========================  ====================================================================================
 Value                     Definition
@@ -430,7 +431,6 @@ Value                     Definition
 ``rd_step[t]``            the step containing kept bit ``max(tW - 64, 0)``
 ``rd_phase[t]``           the phase of that kept bit
 ``own_step[t]``           the first step ``s`` with ``f(s) >= tW``
-``crc_cols[k]``           for ``k = 0 .. 63``: ``crc_cols[63] = g``, ``crc_cols[k-1] = xtime(crc_cols[k])``
 ========================  ====================================================================================
 
 The offsets of ``pi(tW + j)`` are equal for every lane because ``pi(tW + j)`` and ``pi(j)`` differ by a multiple of ``W``.
@@ -438,9 +438,21 @@ The generator steps ``pi(p + 1) = pi(p) + delta(p)`` and ``delta(p + 1) = delta(
 offset form a sum is an offset addition with one compare against ``W`` whose carry goes into the bank, the bank wrapping
 modulo ``S``.
 
-``xtime(r) = ((r << 1) & (2^L - 1)) ^ (r[L-1] ? g : 0)``. The CRC of a 64-bit word ``d`` (bit 0 first) from register ``r``
-is the exclusive or of ``crc_cols[k]`` over every ``k`` with ``d'[k] = 1``, where ``d'[k] = d[k] ^ r[L-1-k]`` for
-``k < L`` and ``d'[k] = d[k]`` otherwise.
+Job derivations
+---------------
+
+The job engine derives the CRC column matrix of every job that passes its descriptor checks, from the CRC length ``L``
+and the polynomial ``g`` that the job latched with its slot. ``g`` is masked to its low ``L`` bits, and the matrix is
+
+* ``crc_cols[63] = g``
+* ``crc_cols[k-1] = xtime(crc_cols[k])`` for ``k = 63 .. 1``
+
+with ``xtime(r) = ((r << 1) & (2^L - 1)) ^ (r[L-1] ? g : 0)``. The mask is applied in every step, so every column is 0
+at and above bit ``L``, and a slot without a CRC (``L = 0``) gives a matrix of zeros. Eight columns are derived per clock,
+from column 63 down, so a matrix is complete eight clocks after it starts.
+
+The CRC of a 64-bit word ``d`` (bit 0 first) from register ``r`` is the exclusive or of ``crc_cols[k]`` over every ``k``
+with ``d'[k] = 1``, where ``d'[k] = d[k] ^ r[L-1-k]`` for ``k < L`` and ``d'[k] = d[k]`` otherwise.
 
 Floating-point mode
 -------------------

@@ -6,7 +6,8 @@ cases through it: operations that meet on the same state, full queues, errors an
 and timing budgets. That review found cases 1 to 10. Cases 11 to 18 were found after that review and are listed the same
 way. Cases 16 to 18 concern the schedule for general inner codes, whose class and renumbering rules, boundary chain,
 correction pass and clock counts are given in the Decoding algorithm specification, sections Inner table classes and
-First inner half of a general code. Every case below failed on the plan as it then stood, and the fix is now part of the
+First inner half of a general code. Cases 19 to 21 were found in the review of the change that selects one slot on
+the configuration path and derives the CRC matrix per job. Every case below failed on the plan as it then stood, and the fix is now part of the
 design. The last column names the test or run that covers the case.
 
 The reviewers also checked these points and found them sound: the metric bound (stored metrics at most 248, candidates
@@ -89,8 +90,10 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
    * - 10
      - A programmable CRC unrolled bit by bit over 64 bits is about 160 FO4 deep, past the 15.6 ns clock.
      - medium
-     - The CRC runs 64 bits per clock from column matrices derived at slot commit.
-     - ``crc64`` (all three lengths against the model), ``make synth BUILD=small`` (10.43 ns of setup slack into the CRC register before placement)
+     - The CRC runs 64 bits per clock from a column matrix that the job engine derives for every job, eight columns per
+       clock, from the CRC length and polynomial the job latched.
+     - ``crc64`` (all three lengths against the model), ``ctrl_crc_derive`` (every length against an independent
+       derivation), ``make synth BUILD=small`` (10.43 ns of setup slack into the CRC register before placement)
    * - 11
      - A slip or inversion on one demodulator alone made the ingress pair misaligned or cancelling symbols for good, and
        the synchronizer, seeing only the sum, could not repair it.
@@ -148,3 +151,36 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
      - A read of ``E_o2i`` or ``E_i2o`` checks only the parity bits of the values it uses, and the sentence says
        value.
      - ``dp_parity_e_o2i_pass``
+   * - 19
+     - A done flag left from an earlier job released a dispatch. Cleared only when a derivation started, the flag still
+       held the previous job's value in the clock after the check, so an ENCODE job on CRC-32 after a DECODE job on
+       CRC-16 started with columns 39 to 0 of the old matrix and streamed a frame with a wrong CRC that completed OK.
+       A DESC_ERR job, which derives nothing, or an abort early in a derivation followed by a memory that answers in
+       one clock led to the same stale flag.
+     - high
+     - The check clock clears the flag, with priority over a set by a derivation still running, and restarts the
+       derivation. A job is dispatched only once its own derivation has run its eight clocks, and a bound assertion and
+       a formal property check that every start pulse follows the complete derivation of its own job.
+     - ``ctrl_crc_derive`` (alternating lengths, a job after a DESC_ERR job and after an abort in every clock of the
+       derivation, memory latency 0, 1 and 40), ``make formal`` (``start_after_derivation``,
+       ``done_cleared_at_check``), ``top_slot_crc_alternate``, ``top_k64_crc_stop_large``
+   * - 20
+     - The eight clocks of the derivation moved an abort written a few clocks after the check from after dispatch to
+       before it, and the specification did not say whether an aborted DECODE job consumes its frame, so the next
+       DECODE job's frame and both completions' sync fields could not be predicted.
+     - medium
+     - A DECODE job aborted before dispatch leaves its frame for the next DECODE job and reports zero sync fields. One
+       aborted after dispatch releases its frame and reports the frame's sync fields. The Interface specification
+       states both, and the dispatch latency at the ports.
+     - ``ctrl_crc_derive`` (the next DECODE job decodes the kept frame), ``ctrl_errors`` (aborts after dispatch),
+       ``top_abort_during_start``
+   * - 21
+     - The documents contradicted the change. Slot derivations said the decoder never derives values per job, the
+       Interface specification said a commit derives every value the decoder needs, case 10 named matrices derived at
+       slot commit, and Known issues still described the slot matrices of the register file.
+     - low
+     - The Decoding algorithm specification has a Job derivations section with the mask applied in every step, and
+       the Interface specification gives the job start, the commit edge and the concurrent requests of a job start.
+       Case 10 and Known issues are updated.
+     - document check, ``ctrl_crc_derive`` (length none gives a zero matrix), ``top_commit_during_derive``,
+       ``top_crc_none_stop``

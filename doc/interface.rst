@@ -269,8 +269,9 @@ Configuration slots
 ~~~~~~~~~~~~~~~~~~~
 
 Slot ``n`` starts at ``0x100 + 0x40 * n``. Its fields are shadow registers. Writing them changes nothing that a job uses
-until you write ``COMMIT``, which copies the shadow into the active copy and derives the values the decoder needs.
-Reading a field returns the shadow.
+until you write ``COMMIT``, which copies the shadow into the active copy and derives every value of the Decoding
+algorithm document, section Slot derivations. The CRC column matrix is not derived by a commit. Every job derives its own
+from the ``LEN`` and ``POLY`` it latched, in its job start (see Job start). Reading a field returns the shadow.
 
 ======  ================  ======  =====  =======  ===============  =============================================
 Offset  Register          Access  Reset  Bits     Field            Description
@@ -294,10 +295,12 @@ Offset  Register          Access  Reset  Bits     Field            Description
 ======  ================  ======  =====  =======  ===============  =============================================
 
 One commit engine serves the four slots. A commit takes at most 1,500 cycles, and commits waiting at the same time run
-lowest slot first. ``BUSY`` is set from the ``COMMIT`` write until that slot's commit ends. In the cycle it ends, the
-active copy and the derived values change together, ``BUSY`` clears, ``COMMITTED`` sets, ``GENERATION`` increments and
-``VALID``, ``S_DIVIDES_N`` and ``N`` describe the new copy. The derived values are defined in the Decoding algorithm document, section Slot derivations.
-``N`` reads 0 when ``K`` is above 8192 or ``PERIOD`` is outside 1 to 8.
+lowest slot first. ``BUSY`` is set from the ``COMMIT`` write until that slot's commit ends. A commit ends on a clock
+edge. In the first cycle after that edge the active copy and the derived values are the new ones, ``BUSY`` is clear,
+``COMMITTED`` is set, ``GENERATION`` has incremented and ``VALID``, ``S_DIVIDES_N`` and ``N`` describe the new copy. In
+the cycle before the edge all of them still show the old state. An APB read whose setup cycle is the first cycle of the
+new state returns it, and a job whose check cycle is the first cycle of the new state latches the new copy. ``N`` reads 0
+when ``K`` is above 8192 or ``PERIOD`` is outside 1 to 8.
 
 ``VALID`` is set when every rule below holds. With ``P`` the period, ``kappa`` the number of set mask bits and ``L`` the
 CRC length (0, 16, 24 or 32):
@@ -473,8 +476,33 @@ Code   Status           Produced when
 =====  ===============  ==========================================================================================
 
 When several apply, the first of DESC_ERR, SYNC_LOST, BUS_ERR, PARITY and ABORTED wins. The descriptor checks run before
-any data moves. A job latches the active copy of its slot in the cycle it is checked, so a later commit of that slot does
-not affect it. A DECODE job that fails with DESC_ERR on a frame mismatch releases that frame.
+any data moves. A DECODE job that fails with DESC_ERR on a frame mismatch releases that frame.
+
+A DECODE job that completes with ABORTED keeps or releases its frame depending on whether it was dispatched (see Job
+start) when the abort took effect:
+
+* Before dispatch the frame record, queued or still to come, is left for the next DECODE job. ``iters_used``,
+  ``sync_valid``, ``sync_offset``, ``inverted`` and ``flywheel`` are 0.
+* After dispatch the decoder stops and the frame is released. ``sync_valid`` is 1 and ``sync_offset``, ``inverted`` and
+  ``flywheel`` describe the frame, and ``iters_used`` follows the rule above.
+
+Job start
+~~~~~~~~~
+
+A descriptor is checked in its check cycle, the second cycle after the handshake of its last read beat (``m_axi_rlast``)
+on the AXI port. No transfer of the job is outstanding in that cycle. In the check cycle the job latches the active copy
+of its slot and its derived values, so a commit that ends later does not affect it.
+
+Every job that passes the descriptor checks then derives its CRC column matrix (Decoding algorithm document, section Job
+derivations) from the ``LEN`` and ``POLY`` it latched, in the eight cycles after the check cycle, whatever its opcode
+and CRC length. A job is dispatched to the decoder or the encoder only when its matrix is complete, which is nine cycles
+after the check cycle at the earliest. An ENCODE job that is not aborted is dispatched then, so its first data read
+(``m_axi_arvalid``) is issued exactly 13 cycles after the ``m_axi_rlast`` handshake of its descriptor. A DECODE job
+whose frame record is queued by its check cycle is dispatched nine cycles after the check cycle as well, and one whose
+record arrives later is dispatched in the cycle after the record arrives. A DESC_ERR job derives no matrix.
+
+A job that ends before it is dispatched (ABORTED, SYNC_LOST, or DESC_ERR on a frame mismatch) writes its completion
+without waiting for its matrix, which is abandoned.
 
 Errors
 ------
@@ -543,6 +571,13 @@ APB write to a slot while it commits     PSLVERR and no effect. Other slots and 
 slot commit after capture, before check  the job completes with DESC_ERR and releases the frame. The next frame
                                          is captured and decoded with the new copy
 slot commit while a job on it runs       the job keeps the copy it latched
+slot commit of a job's slot during its   the job keeps the copy latched in its check cycle. Its CRC matrix comes
+job start                                from the latched ``LEN`` and ``POLY``, so a commit that ends after the
+                                         check cycle changes neither the matrix nor the job
+``ABORT`` of a DECODE job before         ABORTED with ``iters_used`` and every sync field 0. The frame is left
+dispatch                                 for the next DECODE job
+``ABORT`` of a DECODE job after          the decoder stops, the job completes ABORTED and the frame is
+dispatch                                 released. The sync fields describe that frame
 completion ring full                     no descriptor is fetched until ``CQ_HEAD`` moves
 ``SQ_TAIL`` write during a fetch         the fetch in flight is unaffected. The new tail is used for the next
                                          fetch decision

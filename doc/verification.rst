@@ -26,12 +26,18 @@ Testbench          What it covers
 ``rsc_rx_tb``      ingress, synchronizer and LLR store: acquisition, inversion, stalls, slips on one or both
                    channels, loss, back-pressure, the buffer swap and the slip recovery trials
 ``rsc_ctrl_tb``    job engine and AXI manager with stub units: rings, descriptor checks, aborts, AXI errors on
-                   every transfer kind, the completion-write exception and the recovery bound
+                   every transfer kind, the completion-write exception and the recovery bound. In
+                   ``ctrl_crc_derive`` the CRC matrix at every start pulse is compared with the testbench's own
+                   long division, for back-to-back jobs alternating CRC-16, CRC-32, CRC-24 and none, a job after a
+                   DESC_ERR job and after an abort in every clock of the derivation, at memory latencies 0, 1 and
+                   40. Every test checks that no start pulse comes earlier than 10 clocks after the last descriptor
+                   beat, and exactly then for an ENCODE job
 ``rsc_enc_tb``     the encoder against the model's frames, with abort, read error and parity cases
 ``tb_regfile``     APB access, slot and table commits against the model, interrupts, statistics and reset
 ``rsc_tb_top``     ``rsc_top`` through its ports only: APB master, AXI4 memory with latency, back-pressure and error
                    responses, two soft-symbol sources and a modulator sink, with a scoreboard on every completion
-                   and every decoded word
+                   and every decoded word. Every test checks that the first data read of an ENCODE job comes 13
+                   clocks after the last beat of its descriptor
 =================  ==============================================================================================
 
 Tests are listed per unit in ``dv/tests/*.list`` and run with ``make test BUILD=large|small [TEST=name] [SEED=n]``.
@@ -161,7 +167,9 @@ Cover module                            Points
 ======================================  ==========================================================================
 ``rsc_job_engine_cov``                  every completion status, both rings wrapping, the completion ring full
                                         with a descriptor waiting, an abort during a descriptor fetch, while the job
-                                        waits for a frame and during the completion write
+                                        waits for a frame and during the completion write, an abort and a frame
+                                        record arriving during the CRC derivation, and a check right after a job
+                                        that ended during its own derivation
 ``rsc_iter_ctrl_cov``                   every stop cause (CRC, stable decisions, iteration limit, stop request,
                                         parity, bus error), an abort in an inner half, an outer half and a packer pass
 ``rsc_decoder_cov``                     every rate, every CRC length, a parity error in every decoder memory, an outer
