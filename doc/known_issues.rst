@@ -82,15 +82,13 @@ Implementation and sign-off
        after the clock, and the read into the output packer, which has 7.394 ns of slack from the 256x48 macros of the
        small build (``make synth BUILD=small``), would gain two levels of bank select. The mapping rule has not been
        changed, because the change must pass the large build's decoder and top-level tests first.
-   * - The register file takes 50,351 cells (1.22 mm^2) in the small build (``make synth BUILD=small``), and about
-       63 % of its area is flops.
-     - 10,240 of its 15,725 flops hold CRC column matrices, one for each of the four slots and one in the commit
-       engine, and the job engine latches one more for the running job. The slot matrices keep their value through
-       reset, which removed their reset gates (README, section Synthesis and timing). Deriving the matrix from the
-       slot's polynomial when a job starts, instead of at the slot commit, would remove about 10,000 flops (about
-       0.7 mm^2) from the register file and 8,192 port bits from the register file and the job engine, at the cost
-       of a few clocks per job. It changes the design of the Design review (the CRC column matrices are derived at
-       slot commit), so it has not been made.
+   * - The register file and job engine figures of ``make synth`` predate the CRC matrix derived per job.
+     - The slots now keep only the CRC length and polynomial, and the job engine derives each job's matrix (Decoding
+       algorithm, section Job derivations). That removed the 10,240 flops of matrices from the register file and the
+       latched copy from the job engine, and the configuration port now carries one selected slot. The README's
+       synthesis table (50,351 cells for the register file and 17,928 for the job engine in the small build) has not
+       been measured again. The synthesis step of ``make pnr DESIGN=rsc_regfile_pnr`` gives 32,906 cells with one slot
+       and 44,955 with four, and the job engine's layout top has 5,575 port bits instead of 17,394.
    * - The CI time on a 2-core machine is estimated, not measured.
      - ``bash .ci/run`` took 19 min 35 s on 8 cores with 136 minutes of CPU time, so it is estimated at about 70
        minutes on 2 cores (README, section Results). The C++ builds of the testbenches take about half of the test

@@ -116,12 +116,11 @@ GRT_LAYER_ADJUSTMENT_rsc_encoder_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 
 # so its cells fill only 8.2 % of the core left by them after global placement, not 35 %.
 DIE_SIDE_rsc_iter_ctrl_pnr = 1620
 
-# The job engine's die is set by its 17,394 port bits, with the pins one track apart on every
-# signal layer of all four edges
-DIE_SIDE_rsc_job_engine_pnr = 1240
+# The job engine's 5,575 port bits would need a 1,270 um die two tracks apart, so they sit one
+# track apart on Metal2 and Metal3, which needs about 640 um. Its cells then set the die: the
+# 13,821 cells (0.264 mm^2) of a plain Yosys mapping fill 36 % of the core of a 900 um die.
+DIE_SIDE_rsc_job_engine_pnr = 900
 ifeq ($(DESIGN_NAME),rsc_job_engine_pnr)
-export IO_PLACER_H = Metal3 Metal5
-export IO_PLACER_V = Metal2 Metal4
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 DIE_SIDE ?= $(DIE_SIDE_$(DESIGN_NAME))

@@ -112,9 +112,9 @@ Three units have a layout top of reduced size:
 
 - The reliability update is 106,943 cells in the large build, so `rsc_rtu_pnr` keeps 4 of the 32 stages of each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`), about an eighth of its cells. Each of the 2 x 16 rows is a chain of identical stages. A stage adds the exchange delta to the previous stage of the survivor and competitor rows, compares, keeps the smaller value in a 6-bit register and feeds only the next stage, so the reduced layout holds the same register-to-register path. What does not scale down is the fan-out of `xchg_delta` and `xchg_win`, each bit of which drives every stage of its state (8 here against 64 in the engine).
 - The iteration controller is 249,357 cells at S = 8, most of them decision memory flops, so its layout top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large build's flop decision memory and its read mux over 16 banks are not laid out.
-- The register file's `SLOTS` parameter, `NUM_SLOTS` (4) unless set, sizes its slot registers and `rsc_cfg_if`, and `rsc_regfile_pnr` keeps one slot. The slots are identical copies that take the shared write data and the one commit engine's result and feed the same read-out, commit and receive selection, so one slot holds their register-to-register paths. The full unit adds two levels of 2-to-1 selection on those outputs and four loads on each write data and commit result bit. In the reduced unit the registers of slots 1 to 3 read 0 and end with PSLVERR, and an `RX_SLOT` write that names one of them is refused with PSLVERR. The commit engine, the edge tables with their two commits and the statistics do not scale with the slots, so the synthesis step of `make pnr DESIGN=rsc_regfile_pnr` still gives 49,003 cells (12,248 of them buffers from the flow's ABC script) and 3,424 port bits, past 40,000, and the register file has not been laid out.
+- The register file's `SLOTS` parameter, `NUM_SLOTS` (4) unless set, sizes its slot registers, and `rsc_regfile_pnr` keeps one slot. The slots are identical copies that take the shared write data and the one commit engine's result and feed the same read-out, commit, receive and job engine selections, so one slot holds their register-to-register paths. The full unit adds two levels of 2-to-1 selection on those outputs and four loads on each write data and commit result bit. In the reduced unit the registers of slots 1 to 3 read 0 and end with PSLVERR, an `RX_SLOT` write that names one of them is refused with PSLVERR, and the job engine's selection reports them as not committed. The slots hold the CRC length and polynomial but no CRC matrix, which the job engine derives for each job, so the configuration port carries one slot and the layout top has 1,378 port bits. The synthesis step of `make pnr DESIGN=rsc_regfile_pnr` gives 32,906 cells (8,704 of them buffers from the flow's ABC script) with one slot, under the 40,000-cell limit, and 44,955 (12,418 buffers) with all four (`DESIGN_PARAMS="SLOTS 4"`), above it, because each slot adds about 4,000 cells of registers, selection and buffers.
 
-The job engine's layout top has 17,394 port bits, most of them the configuration of all four slots, so its die is set by the pin count rather than by the cells. The pins are placed one track apart on Metal2 to Metal5 on all four edges, and the die is a 1,240 um square to hold them.
+The job engine's layout top has 5,575 port bits: the selected slot's configuration, the two job ports and one port for the CRC column matrix that the decoder and the encoder share. Two tracks apart they would need a 1,270 um die, so they are placed one track apart on Metal2 and Metal3, which needs about 640 um. The die is a 900 um square, set by the cells, which fill about 36 % of its core.
 
 `python3 scripts/pnr_table.py --out <OUT>` reads each unit's reports under `<OUT>/pnr` and prints this table, and `--out` can be repeated for runs made in several folders. Cells are counted after synthesis, the cell area and utilization after routing, with the buffers that the flow adds and, for a unit with macros, the macros. The slack is the worst of each corner after routing, with parasitics extracted from the routed wires. A unit whose reports are incomplete, or whose layout has a negative slack, an unrouted net or a router DRC violation, still gets a row, with FAIL and the reason in its result column, and the script then exits with an error.
 
