@@ -571,13 +571,13 @@ APB write to a slot while it commits     PSLVERR and no effect. Other slots and 
 slot commit after capture, before check  the job completes with DESC_ERR and releases the frame. The next frame
                                          is captured and decoded with the new copy
 slot commit while a job on it runs       the job keeps the copy it latched
-slot commit of a job's slot during its   the job keeps the copy latched in its check cycle. Its CRC matrix comes
-job start                                from the latched ``LEN`` and ``POLY``, so a commit that ends after the
+commit of a job's slot in its job start  the job keeps the copy latched in its check cycle. Its CRC matrix comes
+                                         from the latched ``LEN`` and ``POLY``, so a commit that ends after the
                                          check cycle changes neither the matrix nor the job
-``ABORT`` of a DECODE job before         ABORTED with ``iters_used`` and every sync field 0. The frame is left
-dispatch                                 for the next DECODE job
-``ABORT`` of a DECODE job after          the decoder stops, the job completes ABORTED and the frame is
-dispatch                                 released. The sync fields describe that frame
+``ABORT`` before a DECODE dispatch       ABORTED with ``iters_used`` and every sync field 0. The frame is left
+                                         for the next DECODE job
+``ABORT`` after a DECODE dispatch        the decoder stops, the job completes ABORTED and the frame is
+                                         released. The sync fields describe that frame
 completion ring full                     no descriptor is fetched until ``CQ_HEAD`` moves
 ``SQ_TAIL`` write during a fetch         the fetch in flight is unaffected. The new tail is used for the next
                                          fetch decision
