@@ -137,27 +137,12 @@ task automatic cover_tail_warm_up();
   test_model_case();
 endtask
 
-// Flip one bit in every E_i2o word in use, from one generate branch per bank
-event i2o_flip_now;
-int unsigned i2o_flip_words;
-
-`ifdef RSC_GATE_LEVEL
-always @(i2o_flip_now) fail("no bit-flip path into E_i2o in the netlist");
-`else
-for (genvar t = 0; t < S; t++) begin : g_i2o_flip
-  always @(i2o_flip_now) begin
-    for (int unsigned word = 0; word < i2o_flip_words; word++) begin
-      dut.u_decoder.u_e_i2o.g_bank[t].u_ram.flip_bit(word, 0);
-    end
-  end
-end
-`endif
-
 // A parity error in E_i2o in the middle of a decode
 task automatic cover_i2o_parity();
   slot_t cfg = make_slot(1024, 1, 16'h3, 1);
   job_t job;
   int unsigned serial;
+  int unsigned words;
 
   bring_up(cfg);
   fast_memory();
@@ -171,9 +156,11 @@ task automatic cover_i2o_parity();
   post(job);
   wait_fetch(serial);
   wait_cycles(3 * slot_n(0) / S + 200);
-  i2o_flip_words = (slot_n(0) / S + 1) / 2;
-  ->i2o_flip_now;
-  note($sformatf("flipped bit 0 of E_i2o words 0 to %0d in every bank", i2o_flip_words - 1));
+  words = (slot_n(0) / S + 1) / 2;
+  for (int unsigned bank = 0; bank < S; bank++)
+    for (int unsigned word = 0; word < words; word++) queue_flip(MEM_EXT_I2O, 0, bank, word, 0);
+  apply_flips();
+  note($sformatf("flipped bit 0 of E_i2o words 0 to %0d in every bank", words - 1));
   reap(1);
   expect_error(ERR_SRC_PARITY, 8'(MEM_EXT_I2O), jobs[serial].index, 64'h0, 1'b0);
 

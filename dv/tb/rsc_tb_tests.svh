@@ -945,41 +945,72 @@ localparam int unsigned O2I_READ_STEP = 48;
 // iteration 2 and after the chosen word has been written
 localparam longint unsigned FLIP_LEAD = 48;
 
+typedef struct {
+  mem_id_e memory;
+  int unsigned buffer;
+  int unsigned bank;
+  int unsigned word;
+  int unsigned position;
+} stored_bit_t;
+
 event flip_now;
-mem_id_e flip_memory;
-int unsigned flip_buffer;
-int unsigned flip_bank;
-int unsigned flip_word;
-int unsigned flip_position;
+stored_bit_t flip_requests[$];
 longint unsigned data_write_cycle[int unsigned];
 int unsigned data_write_count[int unsigned];
 
-// Flip from one generate branch per bank, because a path into a generate block needs a constant index
-// The gate-level netlist has no RAM hierarchy, so the parity tests do not run on it.
+// Every hierarchical path into a RAM array of the design is in this block. A path into a generate block needs a
+// constant index, so each bank applies its own requests from a branch of its own, and the encoder's single array
+// takes bank 0. The gate-level netlist has no RAM hierarchy, so the parity tests do not run on it.
 `ifndef RSC_GATE_LEVEL
 for (genvar t = 0; t < S; t++) begin : g_flip
+  int unsigned applied = 0;
   always @(flip_now) begin
-    if (flip_bank == t) begin
-      case (flip_memory)
-        MEM_EXT_O2I: dut.u_decoder.u_e_o2i.g_bank[t].u_ram.flip_bit(flip_word, flip_position);
-        MEM_FRAME:
-        if (flip_buffer == 0) dut.u_llr_store.g_buf[0].g_bank[t].u_ram.flip_bit(flip_word, flip_position);
-        else dut.u_llr_store.g_buf[1].g_bank[t].u_ram.flip_bit(flip_word, flip_position);
-        default: fail($sformatf("no bit-flip path into memory %0d", flip_memory));
-      endcase
+    for (; applied < flip_requests.size(); applied++) begin
+      automatic stored_bit_t request = flip_requests[applied];
+      if (request.bank == t) begin
+        case (request.memory)
+          MEM_FRAME:
+          if (request.buffer == 0) dut.u_llr_store.g_buf[0].g_bank[t].u_ram.flip_bit(request.word, request.position);
+          else dut.u_llr_store.g_buf[1].g_bank[t].u_ram.flip_bit(request.word, request.position);
+          MEM_EXT_O2I: dut.u_decoder.u_e_o2i.g_bank[t].u_ram.flip_bit(request.word, request.position);
+          MEM_EXT_I2O: dut.u_decoder.u_e_i2o.g_bank[t].u_ram.flip_bit(request.word, request.position);
+          MEM_DECISION:
+          if (request.buffer == 0)
+            dut.u_decoder.u_dec_mem.g_buffer[0].g_bank[t].u_ram.flip_bit(request.word, request.position);
+          else dut.u_decoder.u_dec_mem.g_buffer[1].g_bank[t].u_ram.flip_bit(request.word, request.position);
+          MEM_ENC_ILV:
+          if (t == 0) dut.u_encoder.u_ilv_ram.flip_bit(request.word, request.position);
+          default: fail($sformatf("no bit-flip path into memory %0d", request.memory));
+        endcase
+      end
     end
   end
 end
+`else
+always @(flip_now) fail("the netlist has no RAM hierarchy for the bit-flip hook");
 `endif
+
+// Queue a flip without applying it, for several bits flipped in the same cycle
+function automatic void queue_flip(mem_id_e memory, int unsigned buffer, int unsigned bank, int unsigned word,
+                                   int unsigned position);
+  stored_bit_t request;
+  request.memory = memory;
+  request.buffer = buffer;
+  request.bank = bank;
+  request.word = word;
+  request.position = position;
+  flip_requests.push_back(request);
+endfunction
+
+// Apply every queued flip in this time step
+task automatic apply_flips();
+  ->flip_now;
+endtask
 
 task automatic flip_stored_bit(mem_id_e memory, int unsigned buffer, int unsigned bank, int unsigned word,
                                int unsigned position);
-  flip_memory = memory;
-  flip_buffer = buffer;
-  flip_bank = bank;
-  flip_word = word;
-  flip_position = position;
-  ->flip_now;
+  queue_flip(memory, buffer, bank, word, position);
+  apply_flips();
   note($sformatf("flipped memory %0d, buffer %0d, bank %0d, word %0d, bit %0d", memory, buffer, bank, word, position));
 endtask
 
@@ -1243,6 +1274,7 @@ endtask
 `include "rsc_tb_cover_tests.svh"
 `include "rsc_tb_closure_tests.svh"
 `include "rsc_tb_random.svh"
+`include "rsc_tb_parity_tests.svh"
 
 task automatic run_test(string name);
   apply_reset(10);
@@ -1262,6 +1294,8 @@ task automatic run_test(string name);
     "reset_mid": test_reset_mid();
     "throughput": test_throughput();
     "parity": test_parity();
+    "parity_memories": test_parity_memories();
+    "parity_first_address": test_parity_first_address();
     "model_case": test_model_case();
     "cover": test_cover();
     "loopback": test_loopback();
