@@ -51,6 +51,11 @@ function automatic string memory_name(mem_id_e memory);
   endcase
 endfunction
 
+function automatic string bit_kind(bit parity_bit);
+  if (parity_bit) return "parity";
+  return "data";
+endfunction
+
 function automatic string point_name(decode_point_e point, int unsigned iteration);
   case (point)
     POINT_INNER: return $sformatf("at the start of the inner half of iteration %0d", iteration);
@@ -409,7 +414,7 @@ task automatic test_parity_memories();
     target = stored_bit(MEM_FRAME, frames_used % 2, $urandom_range(S - 1), FRAME_EARLY_OFFSET + $urandom_range(8),
                         parity_bit ? FRAME_PARITY_BIT : $urandom_range(LLR_W - 1));
     targets = {target};
-    decode_fault($sformatf("frame buffer %s bit", parity_bit ? "parity" : "data"), POINT_INNER, iteration, targets,
+    decode_fault($sformatf("frame buffer %s bit", bit_kind(parity_bit)), POINT_INNER, iteration, targets,
                  target_address(target), 1'b1);
   end
 
@@ -419,7 +424,7 @@ task automatic test_parity_memories();
     target = ext_bit(MEM_EXT_O2I, n, parity_bit);
     targets = {target};
     note($sformatf("E_o2i index %0d, first read %0d steps into the inner half", n, o2i_first_step(n)));
-    decode_fault($sformatf("E_o2i %s bit", parity_bit ? "parity" : "data"), POINT_INNER, 2 + parity_bit, targets,
+    decode_fault($sformatf("E_o2i %s bit", bit_kind(parity_bit)), POINT_INNER, 2 + parity_bit, targets,
                  target_address(target), 1'b1);
   end
 
@@ -429,7 +434,7 @@ task automatic test_parity_memories();
     n = bank * (slot_n(0) / S) + 2 * I2O_EARLY_OFFSET + $urandom_range(16);
     target = ext_bit(MEM_EXT_I2O, n, parity_bit);
     targets = {target};
-    decode_fault($sformatf("E_i2o %s bit", parity_bit ? "parity" : "data"), POINT_OUTER, 1 + parity_bit, targets,
+    decode_fault($sformatf("E_i2o %s bit", bit_kind(parity_bit)), POINT_OUTER, 1 + parity_bit, targets,
                  target_address(target), 1'b1);
   end
 
@@ -440,7 +445,7 @@ task automatic test_parity_memories();
     target = stored_bit(MEM_DECISION, iteration % 2, S / 2, 1, parity_bit ? DEC_PARITY_BIT :
                         $urandom_range(DEC_WORD_W - 1));
     targets = {target};
-    decode_fault($sformatf("decision buffer %0d %s bit", iteration % 2, parity_bit ? "parity" : "data"), POINT_PASS,
+    decode_fault($sformatf("decision buffer %0d %s bit", iteration % 2, bit_kind(parity_bit)), POINT_PASS,
                  iteration, targets, target_address(target), 1'b1);
   end
 
@@ -457,7 +462,7 @@ task automatic test_parity_memories();
     end
     target = stored_bit(MEM_ENC_ILV, 0, 0, word, parity_bit ? ILV_PARITY_BIT : $urandom_range(ILV_BITS - 1));
     targets = {target};
-    encode_fault($sformatf("encoder interleaver %s bit", parity_bit ? "parity" : "data"), targets, first,
+    encode_fault($sformatf("encoder interleaver %s bit", bit_kind(parity_bit)), targets, first,
                  target_address(target), 1'b1);
   end
 
@@ -507,19 +512,18 @@ task automatic test_parity_first_address();
 
   // E_o2i: the value read first lies in a word of higher address than the one read later
   found = 1'b0;
-  early_index = pick_o2i_value(EXT_READ_STEP);
-  for (int unsigned tries = 0; tries < 64 && !found; tries++) begin
-    int unsigned step = o2i_first_step(early_index);
-    for (int unsigned index = 0; index < slot_n(0) && !found; index++) begin
-      int unsigned later = o2i_first_step(index);
+  for (int unsigned index = 0; index < slot_n(0) && !found; index++) begin
+    int unsigned step = o2i_first_step(index);
+    if (step < EXT_READ_STEP || step >= EXT_READ_STEP + 4 * EXT_READ_GAP) continue;
+    for (int unsigned other = 0; other < slot_n(0) && !found; other++) begin
+      int unsigned later = o2i_first_step(other);
       if (later >= step + EXT_READ_GAP && later < step + 4 * EXT_READ_GAP &&
-          target_address(ext_bit(MEM_EXT_O2I, index, 1'b1)) < target_address(ext_bit(MEM_EXT_O2I, early_index, 1'b1)))
-      begin
-        late_index = index;
+          target_address(ext_bit(MEM_EXT_O2I, other, 1'b1)) < target_address(ext_bit(MEM_EXT_O2I, index, 1'b1))) begin
+        early_index = index;
+        late_index = other;
         found = 1'b1;
       end
     end
-    if (!found) early_index = pick_o2i_value(step + 1);
   end
   if (!found) begin
     fail("no pair of E_o2i values read in the opposite order of their addresses");
