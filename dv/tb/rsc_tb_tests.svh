@@ -945,6 +945,7 @@ localparam int unsigned O2I_READ_STEP = 48;
 // iteration 2 and after the chosen word has been written
 localparam longint unsigned FLIP_LEAD = 48;
 
+// One stored bit of a RAM array
 typedef struct {
   mem_id_e memory;
   int unsigned buffer;
