@@ -70,38 +70,59 @@ half, and DESC_ERR and SYNC_LOST jobs start no decode.
 Closure tests
 -------------
 
-========================  =========================================================================================
-Test                      What it checks
-========================  =========================================================================================
-``top_loopback_<rate>``   An ENCODE job's modulator frame, checked against the testbench's encoder and the model's,
-                          is sent four times through the model's channel, with seeded noise on both inputs. Channel B
-                          repeats three symbols in the second copy, after lock, and is realigned at the next marker.
-                          A DECODE job on the third copy completes with status OK, bit-exact with the model's decode
-                          of the same symbols. One test per rate (1/2, 2/3, 3/4, 4/5)
-``top_axi_outstanding``   Read data and write responses are held for 250 cycles. An ENCODE job and a decode of a
-                          K = 4096 model frame must reach two read and two write bursts outstanding and never three,
-                          cover their buffers in address order on every pass, match the model, and write no completion
-                          while a data write response is due
-``top_abort_iters``       Aborts in the inner half of iteration 1, the outer half of iteration 1, the inner half of
-                          iteration 3 and the outer half of iteration 4, each checking ``iters_used`` as the
-                          Interface specification defines it for an aborted job
-``top_decode_gen``        Two model frames with noise, coded with the 4-state general inner code
-                          (1 + D^2)/(1 + D + D^2), decoded and compared value by value
-``top_loopback_gen``      The rate 1/2 loopback with the same inner code, at 10 dB per channel, where the model
-                          decodes it
-``top_throughput_*_gen``  The throughput runs (K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40,
-                          back-to-back jobs) with the same inner code, against 18 Mbit/s (large build) and 4.8 Mbit/s
-                          (small build)
-``top_random_<a..c>``     ``dv/tb/rsc_tb_random.py`` draws one or two configurations from ``SEED`` plus the test's
-                          ``+seed_offset=``, with a reset between them, and prints them in the log. Each has its own
-                          outer and inner code (named or random, either class of inner code, states relabelled and
-                          rows reordered), one to four slots (K from 64 to 8,192, any legal puncture pattern, every
-                          CRC length, scale and reliability rule), ring sizes, channel enables and weights, input
-                          gaps, erasures, a slip or inversion of one channel, and two to six DECODE and ENCODE jobs
-                          in groups with gaps, each decode with its own ``max_iter``, stop mask and Eb/N0. Every
-                          completion, decoded word, extrinsic and modulator frame is compared with the model. The
-                          same ``SEED`` and test replay a draw
-========================  =========================================================================================
+==============================  =========================================================================================
+Test                            What it checks
+==============================  =========================================================================================
+``top_loopback_<rate>``         An ENCODE job's modulator frame, checked against the testbench's encoder and the model's,
+                                is sent four times through the model's channel, with seeded noise on both inputs. Channel B
+                                repeats three symbols in the second copy, after lock, and is realigned at the next marker.
+                                A DECODE job on the third copy completes with status OK, bit-exact with the model's decode
+                                of the same symbols. One test per rate (1/2, 2/3, 3/4, 4/5)
+``top_axi_outstanding``         Read data and write responses are held for 250 cycles. An ENCODE job and a decode of a
+                                K = 4096 model frame must reach two read and two write bursts outstanding and never three,
+                                cover their buffers in address order on every pass, match the model, and write no completion
+                                while a data write response is due
+``top_abort_iters``             Aborts in the inner half of iteration 1, the outer half of iteration 1, the inner half of
+                                iteration 3 and the outer half of iteration 4, each checking ``iters_used`` as the
+                                Interface specification defines it for an aborted job
+``top_decode_gen``              Two model frames with noise, coded with the 4-state general inner code
+                                (1 + D^2)/(1 + D + D^2), decoded and compared value by value
+``top_loopback_gen``            The rate 1/2 loopback with the same inner code, at 10 dB per channel, where the model
+                                decodes it
+``top_throughput_*_gen``        The throughput runs (K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40,
+                                back-to-back jobs) with the same inner code, against 18 Mbit/s (large build) and 4.8 Mbit/s
+                                (small build)
+``top_random_<a..c>``           ``dv/tb/rsc_tb_random.py`` draws one or two configurations from ``SEED`` plus the test's
+                                ``+seed_offset=``, with a reset between them, and prints them in the log. Each has its own
+                                outer and inner code (named or random, either class of inner code, states relabelled and
+                                rows reordered), one to four slots (K from 64 to 8,192, any legal puncture pattern, every
+                                CRC length, scale and reliability rule), ring sizes, channel enables and weights, input
+                                gaps, erasures, a slip or inversion of one channel, and two to six DECODE and ENCODE jobs
+                                in groups with gaps, each decode with its own ``max_iter``, stop mask and Eb/N0. Every
+                                completion, decoded word, extrinsic and modulator frame is compared with the model. The
+                                same ``SEED`` and test replay a draw
+``top_slot_crc_alternate``      Four slots with the same ``N`` at rates 1/2, 2/3, 3/4 and 4/5, with CRC-16, CRC-24, CRC-32
+                                and none, each with its own scale and rule, and ``POLY`` bits set above ``L``. Sixteen
+                                DECODE and ENCODE jobs are posted at once so that consecutive jobs never share a CRC
+                                length. Each DECODE frame is sent under its own receive slot, which the testbench changes
+                                with the stream stopped between two marker decisions. Every completion, decoded word and
+                                modulator frame is compared with the model
+``top_commit_during_derive``    Commits timed from 4 cycles before to 24 cycles after the descriptor fetch (memory
+                                latency 12), one sweep for another slot and one for the job's own slot. ENCODE jobs must
+                                equal the testbench encoder's frame under the old or the new copy (CRC-16 or CRC-32), the
+                                change from new to old must happen once, and the ENCODE after each commit must use the new
+                                copy. DECODE trials around the same lead must either decode the frame with the old copy or
+                                complete DESC_ERR, the frame behind must complete DESC_ERR and the next frame must decode
+                                with the new copy
+``top_crc_none_stop``           A slot without CRC: DECODE jobs with stop on CRC run to ``max_iter``, and ENCODE jobs
+                                append no CRC, between ENCODE jobs of a CRC-32 slot
+``top_k64_crc_stop_large``      K = 64 with CRC-16 and CRC-32 on the large build: clean frames stop on the CRC after
+                                iteration 1, back to back with jobs of other CRC lengths
+``top_abort_during_start``      DECODE and ENCODE jobs aborted 0 to 46 cycles after their descriptor fetch (memory latency
+                                8) complete ABORTED within the recovery bound, with ``iters_used`` 0. A frame the decoder
+                                had not started on goes to the next DECODE, which must match the model. An aborted stream
+                                frame ends with ``tuser``, and the next ENCODE matches the testbench encoder
+==============================  =========================================================================================
 
 Fault injection
 ---------------

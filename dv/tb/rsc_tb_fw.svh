@@ -56,6 +56,7 @@ typedef struct {
   longint unsigned done_cycle;
   logic [7:0] status;
   int unsigned iters_used;
+  int unsigned corrected_bits;
 } job_t;
 
 typedef struct {
@@ -483,6 +484,7 @@ function automatic void check_completion(int unsigned serial, completion_rec_t r
   string who = $sformatf("job %0d", jobs[serial].index);
   jobs[serial].status = rec.status;
   jobs[serial].iters_used = rec.iters;
+  jobs[serial].corrected_bits = rec.corrected;
   if (rec.sq_index != jobs[serial].index) fail($sformatf("%s: completion carries sq_index %0d", who, rec.sq_index));
   if (rec.tag != (jobs[serial].tag_zero ? 32'h0 : jobs[serial].tag))
     fail($sformatf(

@@ -1243,6 +1243,7 @@ endtask
 `include "rsc_tb_cover_tests.svh"
 `include "rsc_tb_closure_tests.svh"
 `include "rsc_tb_random.svh"
+`include "rsc_tb_slot_tests.svh"
 
 task automatic run_test(string name);
   apply_reset(10);
@@ -1269,6 +1270,9 @@ task automatic run_test(string name);
     "axi_outstanding": test_axi_outstanding();
     "throughput_gen": test_throughput_gen();
     "random": test_random();
+    "slot_case": test_slot_case();
+    "commit_during_derive": test_commit_during_derive();
+    "abort_during_start": test_abort_during_start();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
