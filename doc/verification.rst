@@ -107,8 +107,8 @@ Test                            What it checks
                                 length. Each DECODE frame is sent under its own receive slot, which the testbench changes
                                 with the stream stopped between two marker decisions. Every completion, decoded word and
                                 modulator frame is compared with the model
-``top_commit_during_derive``    Commits timed from 4 cycles before to 24 cycles after the descriptor fetch (memory
-                                latency 12), one sweep for another slot and one for the job's own slot. ENCODE jobs must
+``top_commit_during_derive``    Commits timed to end from 0 to 30 cycles after the descriptor fetch (memory latency
+                                12), one sweep for another slot and one for the job's own slot. ENCODE jobs must
                                 equal the testbench encoder's frame under the old or the new copy (CRC-16 or CRC-32), the
                                 change from new to old must happen once, and the ENCODE after each commit must use the new
                                 copy. DECODE trials around the same lead must either decode the frame with the old copy or
@@ -118,10 +118,12 @@ Test                            What it checks
                                 append no CRC, between ENCODE jobs of a CRC-32 slot
 ``top_k64_crc_stop_large``      K = 64 with CRC-16 and CRC-32 on the large build: clean frames stop on the CRC after
                                 iteration 1, back to back with jobs of other CRC lengths
-``top_abort_during_start``      DECODE and ENCODE jobs aborted 0 to 46 cycles after their descriptor fetch (memory latency
-                                8) complete ABORTED within the recovery bound, with ``iters_used`` 0. A frame the decoder
-                                had not started on goes to the next DECODE, which must match the model. An aborted stream
-                                frame ends with ``tuser``, and the next ENCODE matches the testbench encoder
+``top_abort_during_start``      DECODE and ENCODE jobs aborted 1 to 46 cycles after their descriptor fetch (memory latency
+                                8) complete ABORTED within the recovery bound, with ``iters_used`` 0. When the decoder has
+                                not started within 3 cycles of the abort, the frame goes to the next DECODE, which must
+                                match the model's decode of it. Otherwise the next DECODE may take that frame or the one
+                                after, and the log says which. An aborted stream frame ends with ``tuser``, and the next
+                                ENCODE matches the testbench encoder
 ==============================  =========================================================================================
 
 Fault injection

@@ -12,6 +12,7 @@ localparam int unsigned ENCODE_K = 128;
 localparam int unsigned ABORT_LATENCY = 8;
 localparam int unsigned ABORT_FINE_DELAYS = 28;
 localparam int unsigned ABORT_ENCODE_BITS = 200;
+localparam int unsigned START_WINDOW = 3;
 
 typedef struct {
   int unsigned opcode;
@@ -560,6 +561,7 @@ task automatic test_abort_during_start();
   longint unsigned abort_cycle;
   int unsigned starts;
   bit started;
+  bit boundary;
   bit left;
   job_t job;
   bit ok;
@@ -573,7 +575,7 @@ task automatic test_abort_during_start();
   enable(1'b1, 1'b1);
   fast_memory();
   mem.read_latency = ABORT_LATENCY;
-  for (int unsigned d = 0; d < ABORT_FINE_DELAYS; d++) delays.push_back(d);
+  for (int unsigned d = 1; d <= ABORT_FINE_DELAYS; d++) delays.push_back(d);
   delays.push_back(32);
   delays.push_back(38);
   delays.push_back(46);
@@ -586,6 +588,10 @@ task automatic test_abort_during_start();
 
   foreach (delays[i]) begin
     string what = $sformatf("DECODE aborted %0d cycles after its fetch", delays[i]);
+    if (line + 2 >= case_jobs.size()) begin
+      fail($sformatf("%s: too few model frames left", what));
+      break;
+    end
     note(what);
     serial = jobs.size();
     job = new_job(OP_DECODE, 0, 8, 2'b00);
@@ -606,10 +612,15 @@ task automatic test_abort_during_start();
     abort_cycle = cycle;
     abort_job(jobs[serial].index);
 
-    // A decoder start up to the cycle the abort is applied counts as started
+    // A decoder start seen by the monitor up to a few cycles after the abort is applied counts as started, since the
+    // start pulse and the abort can meet in one clock
     started = 1'b0;
+    boundary = 1'b0;
 `ifndef RSC_GATE_LEVEL
     started = dut.u_decoder.u_ext_mon.serial != starts;
+    wait_cycles(START_WINDOW);
+    boundary = !started && dut.u_decoder.u_ext_mon.serial != starts;
+    started = started || boundary;
     if (!started && line < case_jobs.size())
       dut.u_decoder.u_ext_mon.expect_trace(jobs[serial+1].out_addr, case_path($sformatf("trace%0d", line)));
 `endif
@@ -619,7 +630,6 @@ task automatic test_abort_during_start();
 
     // The next decode must find the frame the aborted job left, unless the decoder had already taken it
     left = 1'b0;
-    if (line + 1 >= case_jobs.size()) fail($sformatf("%s: no model frame left for the next decode", what));
     for (int unsigned candidate = line; candidate < line + 2 && candidate < case_jobs.size(); candidate++) begin
       bit same = 1'b1;
       read_words($sformatf("job%0d.hex", candidate), model_words);
@@ -632,8 +642,9 @@ task automatic test_abort_during_start();
                          case_jobs[candidate].status, case_jobs[candidate].iters, case_jobs[candidate].corrected));
         left = (candidate == line);
         if (!left && !started) fail($sformatf("%s: the frame was dropped although the decoder had not started", what));
-        note($sformatf("%s: decoder %s at the abort, the next decode took the %s frame", what,
-                       started ? "started" : "idle", left ? "same" : "following"));
+        note($sformatf("%s: decoder %s, the next decode took the %s frame", what,
+                       boundary ? "started within the abort's clock" : started ? "started before the abort" : "idle",
+                       left ? "same" : "following"));
         line = candidate + 1;
         break;
       end

@@ -78,7 +78,7 @@ DERIVE_STOP = 1
 DERIVE_EBN0 = 4.5
 
 # Decodes that follow the aborted jobs, one clean frame each
-ABORT_FRAMES = 48
+ABORT_FRAMES = 66
 
 # Outer code per case, the systematic code where rate 3/4 is used
 OUTER = {"alternate": "rsc_1_5_7", "crc_none": codes.DEFAULT_OUTER, "k64": codes.DEFAULT_OUTER,
