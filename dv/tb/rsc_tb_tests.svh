@@ -1276,6 +1276,7 @@ endtask
 `include "rsc_tb_closure_tests.svh"
 `include "rsc_tb_random.svh"
 `include "rsc_tb_parity_tests.svh"
+`include "rsc_tb_slot_tests.svh"
 
 task automatic run_test(string name);
   apply_reset(10);
@@ -1304,6 +1305,9 @@ task automatic run_test(string name);
     "axi_outstanding": test_axi_outstanding();
     "throughput_gen": test_throughput_gen();
     "random": test_random();
+    "slot_case": test_slot_case();
+    "commit_during_derive": test_commit_during_derive();
+    "abort_during_start": test_abort_during_start();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
