@@ -449,10 +449,12 @@ and the polynomial ``g`` that the job latched with its slot. ``g`` is masked to 
 
 with ``xtime(r) = ((r << 1) & (2^L - 1)) ^ (r[L-1] ? g : 0)``. The mask is applied in every step, so every column is 0
 at and above bit ``L``, and a slot without a CRC (``L = 0``) gives a matrix of zeros. Eight columns are derived per clock,
-from column 63 down, so a matrix is complete eight clocks after it starts.
+from column 63 down, in the eight clocks after the job's check cycle (Interface specification, section Job start).
 
 The CRC of a 64-bit word ``d`` (bit 0 first) from register ``r`` is the exclusive or of ``crc_cols[k]`` over every ``k``
-with ``d'[k] = 1``, where ``d'[k] = d[k] ^ r[L-1-k]`` for ``k < L`` and ``d'[k] = d[k]`` otherwise.
+with ``d'[k] = 1``, where ``d'[k] = d[k] ^ r[L-1-k]`` for ``k < L`` and ``d'[k] = d[k]`` otherwise. This equals 64 steps
+of the register of section CRC. A shorter last word, of ``b`` bits, advances the register by ``b`` steps, not by 64 steps
+over a word padded with zeros.
 
 Floating-point mode
 -------------------

@@ -410,6 +410,37 @@ Source  Name           ``CODE``                                                 
                        trellis, 7 alignment, 8 frame slot or generation)
 ======  =============  ============================================================  ==============================
 
+A ``PARITY`` entry names word ``a`` of bank ``b`` in buffer ``x`` of the memory in ``CODE``. ``W`` is ``N / S``, and
+``v`` and ``f(s)`` are the punctured sequence and the first kept index of step ``s`` (Decoding algorithm document,
+section Puncturing).
+
+====================  ===================================================  =============================================
+Memory                Word ``a`` of bank ``b``                             Buffer ``x``
+====================  ===================================================  =============================================
+frame buffer          the LLR of frame symbol ``bW + a``                   the buffer that holds the job's frame. Frames
+                                                                           take the two buffers in turn in capture
+                                                                           order, the first after reset buffer 0
+``E_o2i``             entry ``bW + 2a`` in bits [5:0] (lane 0) and entry   0
+                      ``bW + 2a + 1`` in bits [11:6] (lane 1), each lane
+                      with its own parity bit
+``E_i2o``             as ``E_o2i``                                         0
+decisions             decisions ``64a`` to ``64a + 63``, bit 0 first, of   ``i mod 2`` for the decisions of iteration
+                      the steps ``s < K`` whose ``f(s)`` lies in segment   ``i``
+                      ``b``, counted in step order
+encoder interleaver   kept bits ``v[8a]`` to ``v[8a + 7]``, bit ``j``      0, and ``b`` is 0
+                      holding ``v[8a + j]``
+====================  ===================================================  =============================================
+
+The address does not say which lane of an ``E_o2i`` or ``E_i2o`` word failed. The decision pass of iteration ``i``
+reads buffer ``i mod 2``, and it also reads and checks the other buffer only when it compares the decisions with
+those of the previous iteration (``stop`` has the stability bit and ``i`` is 2 or more).
+
+When several reads of a job fail, the entry names the first failing read. Every memory reports a read's parity after
+the same delay, so failing reads issued in the same clock are reported together. The entry then names the first of
+the frame buffer, ``E_o2i`` read by an inner half, ``E_i2o``, ``E_o2i`` read by the correction pass of a general code
+and the decision memory, the lowest failing bank of that memory, and buffer ``i mod 2`` for a decision read that fails
+in both buffers.
+
 Descriptors and completions
 ---------------------------
 
@@ -442,7 +473,7 @@ Word    Bits     Field               Description
 ======  =======  ==================  ==============================================================================
 0       [31:0]   ``tag``             descriptor tag, 0 when the descriptor could not be read
 0       [39:32]  ``status``          see below
-0       [44:40]  ``iters_used``      iterations run, 0 when nothing was decoded (see below for an aborted job)
+0       [44:40]  ``iters_used``      iterations run, 0 when nothing was decoded (see below for a job that stops early)
 0       [63:48]  ``sq_index``        submission ring index of the job
 1       [31:0]   ``corrected_bits``  channel symbols whose decoded code bit differs from the stored LLR sign
 1       [47:32]  ``sync_offset``     signed slip offset of the frame, in symbols
@@ -452,10 +483,6 @@ Word    Bits     Field               Description
 ======  =======  ==================  ==============================================================================
 
 Fields that do not apply to a job (the sync fields of an ENCODE job, for example) are 0.
-
-For a DECODE job that completes with ABORTED, ``iters_used`` is the number of iterations whose outer half had completed
-when the abort took effect. It is 0 when the job is aborted before the first outer half completes, in the inner half of
-iteration 1 for example. An abort in the inner or the outer half of iteration ``i`` gives ``i - 1``.
 
 =====  ===============  ==========================================================================================
 Code   Status           Produced when
@@ -478,6 +505,21 @@ Code   Status           Produced when
 When several apply, the first of DESC_ERR, SYNC_LOST, BUS_ERR, PARITY and ABORTED wins. The descriptor checks run before
 any data moves. A DECODE job that fails with DESC_ERR on a frame mismatch releases that frame.
 
+A DECODE job that completes with ABORTED, PARITY or BUS_ERR stops early. Its ``iters_used`` is the number of
+iterations whose outer half had completed when the abort took effect or the first error was found, whichever came
+first. The decision pass
+after outer half ``i`` checks the decisions and writes them to ``out_addr``, and it can overlap the inner half of
+iteration ``i + 1``.
+
+==============  ==================================================================================================
+``iters_used``  Cause of the stop
+==============  ==================================================================================================
+``i - 1``       an abort, or a parity error on a read, in the inner or the outer half of iteration ``i`` (0 in the
+                inner half of iteration 1)
+``i``           an abort, a parity error on a decision read or an error response to a data write, in the decision
+                pass after outer half ``i``
+==============  ==================================================================================================
+
 A DECODE job that completes with ABORTED keeps or releases its frame depending on whether it was dispatched (see Job
 start) when the abort took effect:
 
@@ -498,8 +540,9 @@ derivations) from the ``LEN`` and ``POLY`` it latched, in the eight cycles after
 and CRC length. A job is dispatched to the decoder or the encoder only when its matrix is complete, which is nine cycles
 after the check cycle at the earliest. An ENCODE job that is not aborted is dispatched then, so its first data read
 (``m_axi_arvalid``) is issued exactly 13 cycles after the ``m_axi_rlast`` handshake of its descriptor. A DECODE job
-whose frame record is queued by its check cycle is dispatched nine cycles after the check cycle as well, and one whose
-record arrives later is dispatched in the cycle after the record arrives. A DESC_ERR job derives no matrix.
+that is not aborted is dispatched nine cycles after the check cycle or in the cycle after its frame record is first
+queued, whichever is later. A record queued by the check cycle therefore gives nine cycles. A job that fails a
+descriptor check derives no matrix.
 
 A job that ends before it is dispatched (ABORTED, SYNC_LOST, or DESC_ERR on a frame mismatch) writes its completion
 without waiting for its matrix, which is abandoned.
@@ -525,18 +568,20 @@ AXI error on a completion write  no completion is recorded. The job and its stat
                                  descriptor is fetched
 ===============================  ================================================================================
 
-A read of ``E_o2i`` or ``E_i2o`` checks only the parity bits of the values it uses. A word of these arrays holds the
-values of two offsets with one parity bit each, so at an odd ``W`` the second value of the last word of a bank, which
-no job writes, is never checked.
+A read of ``E_o2i`` or ``E_i2o`` checks only the parity bits of the lanes whose values it uses (see Error log for the
+lanes of a word), so at an odd ``W`` lane 1 of the last word of a bank, which no job writes, is never checked.
 
 The next descriptor is fetched only after the previous completion write has received its OKAY response. After an abort,
 an AXI error response or a parity error the completion is written, and the block is ready for the next descriptor,
 within 256 cycles, provided memory answers within 40 cycles and the modulator accepts.
 
-An abort, a parity error or a bus error during an ENCODE job ends a stream frame that has started with
-``m_mod_tlast`` and ``m_mod_tuser`` set on the next beat. A beat already presented is completed first. If the error
-comes before the first beat, no beat is sent. The encoder sends the receive path's marker (``MARKER_LO`` and
-``MARKER_HI``), latched at the start of the job.
+An abort or a parity error during an ENCODE job ends a stream frame that has started with an end beat, which has
+``m_mod_tlast`` and ``m_mod_tuser`` set and ``m_mod_tdata`` 0 and carries no code bit. A beat already presented is
+completed first. If the error comes before the first beat, no beat is sent. The encoder reads all of its data before
+the first beat, so a bus error never ends a frame that has started. When the abort takes effect once the frame's
+last beat has been presented, the frame ends with that beat as usual, without an end beat and with ``m_mod_tuser`` 0,
+and the job still completes with ABORTED. The encoder sends the receive path's marker (``MARKER_LO`` and ``MARKER_HI``),
+latched at the start of the job.
 
 Legal block sizes
 -----------------
@@ -587,6 +632,7 @@ counter read as it increments            the read returns the value before the i
 counter write as it increments           the counter is cleared and the event is counted
 ``IRQ_STATUS`` write as a source fires   the bit stays set
 ``ERR_POP`` as a new entry arrives       both take effect. A full log pops first, so the new entry is kept
+parity errors on reads in one clock      one entry, which names the read given by the order in section Error log
 =======================================  ======================================================================
 
 Reset
