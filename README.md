@@ -152,9 +152,9 @@ Figures with the command that measured each. A row measured on an earlier tree s
 
 | figure | target | result | measured by |
 |---|---|---|---|
-| Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.97 Mbit/s (26,257 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
-| Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (100,001 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
-| Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 18.51 Mbit/s large (28,318 cycles per job), 4.85 Mbit/s small (108,203 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
+| Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.95 Mbit/s (26,278 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
+| Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (100,023 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
+| Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 18.50 Mbit/s large (28,339 cycles per job), 4.84 Mbit/s small (108,225 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
 | Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | 0.001 dB (fixed point 2.024 dB, floating point 2.023 dB, from points at 2.00 and 2.05 dB with 7 to 16 frame errors each) | `make model MODEL_ARGS="--workers 2"` |
 | Reference check, information bits and errors per point | at least 1,000,000 bits and 100 errors | 2,162,688 bits with 320 fixed-point and 263 floating-point errors at 2.00 dB, 1,572,864 bits with 102 and 125 errors at 2.05 dB (the two points of the 1e-4 crossing) | `make model MODEL_ARGS="--workers 2"` |
 | BER 1e-4 reached, K = 2,048, rate 1/2, inner code (1 + D^2)/(1 + D + D^2), large build, fixed point | none set | at 14.17 dB (points near 1e-4 hold 0 to 4 frame errors in 576 to 672 frames), on an earlier tree with the same decoder model | `make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5,14 --max-bits 1.2e6"`, then `--points 14.5 --max-bits 1.1e6 --include` with the first run's `curves.txt` |
