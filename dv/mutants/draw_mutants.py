@@ -184,7 +184,8 @@ def main():
         return 1
 
     texts = {f"{path}:{number}": text for path, number, text in candidates}
-    next_id = len(rows) + 1
+    # Number new rows past the highest id, so that the id of a removed row is never reused
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     new_rows = []
     for key in picks:
         path, number = key.rsplit(":", 1)
