@@ -136,9 +136,10 @@ Implementation and sign-off
    * - The output packer passes only with its third run's settings.
      - Its first two runs, at a placement density of 0.6, did not finish detailed routing. The third, at 0.4 and with
        more of Metal2 and Metal3 left free in global routing, passes (README, section Layout).
-   * - The mutant table holds 16 faults in control logic and 14 in other logic.
-     - The row that replaced m016, whose line was gone, was drawn from control logic, so control logic has one fault
-       more than half. Rows leave the table only when they do not build or their line is gone.
+   * - The mutant table holds 17 faults in control logic and 13 in other logic.
+     - Rows m016 and m030 were in other logic and left the table when their lines were gone. A draw of a single row
+       takes it from control logic, so their replacements m031 and m032 put control logic two faults above half.
+       Rows leave the table only when they do not build or their line is gone.
    * - The README's commands for the curves of the general inner code do not give the worker count of their runs.
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point
        (576 and 672 in those rows) depends on ``--workers``, which the commands leave at the machine's core count.

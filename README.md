@@ -163,7 +163,7 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | the synchronizer loses at most the damaged frame and relocks at the next marker in 99% of trials, measured at the signal-to-noise ratio where the model's BER is 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB, the fixed-point model's 1e-4 point above | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Bounded recovery, cycles from an abort, an AXI error response or a parity error to the completion write and the next descriptor fetch | a completion is written and the subsystem is ready again within 256 cycles | at most 163 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
-| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 16 in control logic and 14 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason | `make mutants` |
+| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 17 in control logic and 13 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason | `make mutants` |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.075 ns, large build 5.219 ns, no failing path | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 393,093 cells (6.08 mm^2) and 22 macros (2.93 mm^2); large build 1,324,924 cells (19.96 mm^2) and 50 macros (3.02 mm^2) | `make synth BUILD=small`, `make synth BUILD=large` |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,266 of 3,308), 98.1 % of branches (1,784 of 1,818); small 98.8 % of lines (3,269 of 3,308), 98.1 % of branches (1,784 of 1,818); 80 of the 80 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
