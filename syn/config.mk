@@ -112,9 +112,10 @@ DIE_SIDE_rsc_encoder_pnr = 940
 PLACE_DENSITY_rsc_encoder_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_encoder_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 
-# At S = 2 the iteration controller's 12 macros stand in three columns that need a 1,620 um die,
-# so its cells fill only 8.2 % of the core left by them after global placement, not 35 %.
-DIE_SIDE_rsc_iter_ctrl_pnr = 1620
+# At S = 2 the iteration controller's 12 macros stand in two rows of extrinsic array macros and a
+# column of decision memory macros, with a band of cells at least 100 um wide in front of every
+# macro and a spine between them, which needs a 1,700 um die.
+DIE_SIDE_rsc_iter_ctrl_pnr = 1700
 
 # The job engine's die is set by its 17,394 port bits, with the pins one track apart on every
 # signal layer of all four edges
@@ -142,6 +143,8 @@ export GRT_LAYER_ADJUSTMENT = $(or $(GRT_LAYER_ADJUSTMENT_$(DESIGN_NAME)),Metal2
 export MACRO_PLACE_HALO ?= $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),40 40)
 # Fixed macro locations, for a unit that has a file of them
 export MACRO_PLACEMENT_TCL = $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_macros.tcl)
+# Pin segments, for a unit that has a file of them
+export PRE_IO_PLACEMENT_TCL = $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_pins.tcl)
 
 # The power ring ends 16.5 um outside the core, and with less than 20 um to the die edge its
 # Metal3 vias come too close to the pins on the left and right edges
