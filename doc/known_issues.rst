@@ -74,23 +74,24 @@ Implementation and sign-off
        margin left for wires is checked only after placement. In the routed LLR store the path from a macro to an
        output port has 0.112 ns of setup slack at the slow corner against the 4.0 ns output delay of the layout top
        (``make pnr DESIGN=rsc_llr_store_pnr``).
-   * - The decision memory of the large build is built from flops (140,963 cells, 3.13 mm^2).
-     - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit macro threshold of ``rsc_ram``. The
-       smallest macro with a ready view is 64x64 (0.050 mm^2), so a bank would take two of them (32 macros, 1.62 mm^2
-       in all), or one of them and a column of 33 parity flops (about 0.85 mm^2), which ``rsc_ram_macro`` cannot yet
-       build. The read latency of ``rsc_ram`` is one clock either way. The 64x64 macro delivers its data about 5.2 ns
-       after the clock, and the read into the output packer, which has 7.394 ns of slack from the 256x48 macros of the
-       small build (``make synth BUILD=small``), would gain two levels of bank select. The mapping rule has not been
-       changed, because the change must pass the large build's decoder and top-level tests first.
-   * - The register file takes 50,351 cells (1.22 mm^2) in the small build (``make synth BUILD=small``), and about
-       63 % of its area is flops.
-     - 10,240 of its 15,725 flops hold CRC column matrices, one for each of the four slots and one in the commit
-       engine, and the job engine latches one more for the running job. The slot matrices keep their value through
-       reset, which removed their reset gates (README, section Synthesis and timing). Deriving the matrix from the
-       slot's polynomial when a job starts, instead of at the slot commit, would remove about 10,000 flops (about
-       0.7 mm^2) from the register file and 8,192 port bits from the register file and the job engine, at the cost
-       of a few clocks per job. It changes the design of the Design review (the CRC column matrices are derived at
-       slot commit), so it has not been made.
+   * - The decision memory read of the large build has not been timed since the memory moved to SRAM macros.
+     - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit threshold of ``rsc_ram``, so the bank asks
+       for the macro mapping. A bank is one 64x64 macro with the 64 data bits and a column of 33 flops with the
+       parity bits, 16 macros (0.81 mm^2) and 528 flops in all, against 140,963 cells (3.13 mm^2) of flops before.
+       The read latency is one clock, as before. The 64x64 macro delivers its data about 5.2 ns after the clock, and
+       the read into the output packer, which has 7.394 ns of slack from the 256x48 macros of the small build
+       (``make synth BUILD=small``), gains two levels of bank select. The next ``make synth BUILD=large`` checks it.
+   * - The small build's decision memory banks use two 256x48 macros each.
+     - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
+       four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
+       iteration controller places each of its macros by instance name.
+   * - The register file and job engine figures of ``make synth`` predate the CRC matrix derived per job.
+     - The slots now keep only the CRC length and polynomial, and the job engine derives each job's matrix (Decoding
+       algorithm, section Job derivations). That removed the 10,240 flops of matrices from the register file and the
+       latched copy from the job engine, and the configuration port now carries one selected slot. The README's
+       synthesis table (50,351 cells for the register file and 17,928 for the job engine in the small build) has not
+       been measured again. The synthesis step of ``make pnr DESIGN=rsc_regfile_pnr`` gives 32,906 cells with one slot
+       and 44,955 with four, and the job engine's layout top has 5,575 port bits instead of 17,394.
    * - The CI time on a 2-core machine is estimated, not measured.
      - ``bash .ci/run`` took 19 min 35 s on 8 cores with 136 minutes of CPU time, so it is estimated at about 70
        minutes on 2 cores (README, section Results). The C++ builds of the testbenches take about half of the test

@@ -26,12 +26,18 @@ Testbench          What it covers
 ``rsc_rx_tb``      ingress, synchronizer and LLR store: acquisition, inversion, stalls, slips on one or both
                    channels, loss, back-pressure, the buffer swap and the slip recovery trials
 ``rsc_ctrl_tb``    job engine and AXI manager with stub units: rings, descriptor checks, aborts, AXI errors on
-                   every transfer kind, the completion-write exception and the recovery bound
+                   every transfer kind, the completion-write exception and the recovery bound. In
+                   ``ctrl_crc_derive`` the CRC matrix at every start pulse is compared with the testbench's own
+                   long division, for back-to-back jobs alternating CRC-16, CRC-32, CRC-24 and none, a job after a
+                   DESC_ERR job and after an abort in every clock of the derivation, at memory latencies 0, 1 and
+                   40. Every test checks that no start pulse comes earlier than 10 clocks after the last descriptor
+                   beat, and exactly then for an ENCODE job
 ``rsc_enc_tb``     the encoder against the model's frames, with abort, read error and parity cases
 ``tb_regfile``     APB access, slot and table commits against the model, interrupts, statistics and reset
 ``rsc_tb_top``     ``rsc_top`` through its ports only: APB master, AXI4 memory with latency, back-pressure and error
                    responses, two soft-symbol sources and a modulator sink, with a scoreboard on every completion
-                   and every decoded word
+                   and every decoded word. Every test checks that the first data read of an ENCODE job comes 13
+                   clocks after the last beat of its descriptor
 =================  ==============================================================================================
 
 Tests are listed per unit in ``dv/tests/*.list`` and run with ``make test BUILD=large|small [TEST=name] [SEED=n]``.
@@ -70,38 +76,61 @@ half, and DESC_ERR and SYNC_LOST jobs start no decode.
 Closure tests
 -------------
 
-========================  =========================================================================================
-Test                      What it checks
-========================  =========================================================================================
-``top_loopback_<rate>``   An ENCODE job's modulator frame, checked against the testbench's encoder and the model's,
-                          is sent four times through the model's channel, with seeded noise on both inputs. Channel B
-                          repeats three symbols in the second copy, after lock, and is realigned at the next marker.
-                          A DECODE job on the third copy completes with status OK, bit-exact with the model's decode
-                          of the same symbols. One test per rate (1/2, 2/3, 3/4, 4/5)
-``top_axi_outstanding``   Read data and write responses are held for 250 cycles. An ENCODE job and a decode of a
-                          K = 4096 model frame must reach two read and two write bursts outstanding and never three,
-                          cover their buffers in address order on every pass, match the model, and write no completion
-                          while a data write response is due
-``top_abort_iters``       Aborts in the inner half of iteration 1, the outer half of iteration 1, the inner half of
-                          iteration 3 and the outer half of iteration 4, each checking ``iters_used`` as the
-                          Interface specification defines it for an aborted job
-``top_decode_gen``        Two model frames with noise, coded with the 4-state general inner code
-                          (1 + D^2)/(1 + D + D^2), decoded and compared value by value
-``top_loopback_gen``      The rate 1/2 loopback with the same inner code, at 10 dB per channel, where the model
-                          decodes it
-``top_throughput_*_gen``  The throughput runs (K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40,
-                          back-to-back jobs) with the same inner code, against 18 Mbit/s (large build) and 4.8 Mbit/s
-                          (small build)
-``top_random_<a..c>``     ``dv/tb/rsc_tb_random.py`` draws one or two configurations from ``SEED`` plus the test's
-                          ``+seed_offset=``, with a reset between them, and prints them in the log. Each has its own
-                          outer and inner code (named or random, either class of inner code, states relabelled and
-                          rows reordered), one to four slots (K from 64 to 8,192, any legal puncture pattern, every
-                          CRC length, scale and reliability rule), ring sizes, channel enables and weights, input
-                          gaps, erasures, a slip or inversion of one channel, and two to six DECODE and ENCODE jobs
-                          in groups with gaps, each decode with its own ``max_iter``, stop mask and Eb/N0. Every
-                          completion, decoded word, extrinsic and modulator frame is compared with the model. The
-                          same ``SEED`` and test replay a draw
-========================  =========================================================================================
+==============================  =========================================================================================
+Test                            What it checks
+==============================  =========================================================================================
+``top_loopback_<rate>``         An ENCODE job's modulator frame, checked against the testbench's encoder and the model's,
+                                is sent four times through the model's channel, with seeded noise on both inputs. Channel B
+                                repeats three symbols in the second copy, after lock, and is realigned at the next marker.
+                                A DECODE job on the third copy completes with status OK, bit-exact with the model's decode
+                                of the same symbols. One test per rate (1/2, 2/3, 3/4, 4/5)
+``top_axi_outstanding``         Read data and write responses are held for 250 cycles. An ENCODE job and a decode of a
+                                K = 4096 model frame must reach two read and two write bursts outstanding and never three,
+                                cover their buffers in address order on every pass, match the model, and write no completion
+                                while a data write response is due
+``top_abort_iters``             Aborts in the inner half of iteration 1, the outer half of iteration 1, the inner half of
+                                iteration 3 and the outer half of iteration 4, each checking ``iters_used`` as the
+                                Interface specification defines it for an aborted job
+``top_decode_gen``              Two model frames with noise, coded with the 4-state general inner code
+                                (1 + D^2)/(1 + D + D^2), decoded and compared value by value
+``top_loopback_gen``            The rate 1/2 loopback with the same inner code, at 10 dB per channel, where the model
+                                decodes it
+``top_throughput_*_gen``        The throughput runs (K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40,
+                                back-to-back jobs) with the same inner code, against 18 Mbit/s (large build) and 4.8 Mbit/s
+                                (small build)
+``top_random_<a..c>``           ``dv/tb/rsc_tb_random.py`` draws one or two configurations from ``SEED`` plus the test's
+                                ``+seed_offset=``, with a reset between them, and prints them in the log. Each has its own
+                                outer and inner code (named or random, either class of inner code, states relabelled and
+                                rows reordered), one to four slots (K from 64 to 8,192, any legal puncture pattern, every
+                                CRC length, scale and reliability rule), ring sizes, channel enables and weights, input
+                                gaps, erasures, a slip or inversion of one channel, and two to six DECODE and ENCODE jobs
+                                in groups with gaps, each decode with its own ``max_iter``, stop mask and Eb/N0. Every
+                                completion, decoded word, extrinsic and modulator frame is compared with the model. The
+                                same ``SEED`` and test replay a draw
+``top_slot_crc_alternate``      Four slots with the same ``N`` at rates 1/2, 2/3, 3/4 and 4/5, with CRC-16, CRC-24, CRC-32
+                                and none, each with its own scale and rule, and ``POLY`` bits set above ``L``. Sixteen
+                                DECODE and ENCODE jobs are posted at once so that consecutive jobs never share a CRC
+                                length. Each DECODE frame is sent under its own receive slot, which the testbench changes
+                                with the stream stopped between two marker decisions. Every completion, decoded word and
+                                modulator frame is compared with the model
+``top_commit_during_derive``    Commits timed to end from 0 to 30 cycles after the descriptor fetch (memory latency
+                                12), one sweep for another slot and one for the job's own slot. ENCODE jobs must
+                                equal the testbench encoder's frame under the old or the new copy (CRC-16 or CRC-32), the
+                                change from new to old must happen once, and the ENCODE after each commit must use the new
+                                copy. DECODE trials around the same lead must either decode the frame with the old copy or
+                                complete DESC_ERR, the frame behind must complete DESC_ERR and the next frame must decode
+                                with the new copy
+``top_crc_none_stop``           A slot without CRC: DECODE jobs with stop on CRC run to ``max_iter``, and ENCODE jobs
+                                append no CRC, between ENCODE jobs of a CRC-32 slot
+``top_k64_crc_stop_large``      K = 64 with CRC-16 and CRC-32 on the large build: clean frames stop on the CRC after
+                                iteration 1, back to back with jobs of other CRC lengths
+``top_abort_during_start``      DECODE and ENCODE jobs aborted 1 to 46 cycles after their descriptor fetch (memory latency
+                                8) complete ABORTED within the recovery bound, with ``iters_used`` 0. When the decoder has
+                                not started within 3 cycles of the abort, the frame goes to the next DECODE, which must
+                                match the model's decode of it. Otherwise the next DECODE may take that frame or the one
+                                after, and the log says which. An aborted stream frame ends with ``tuser``, and the next
+                                ENCODE matches the testbench encoder
+==============================  =========================================================================================
 
 Fault injection
 ---------------
@@ -125,6 +154,31 @@ encoder interleaver    ``u_encoder.u_ilv_ram``                                  
 A flipped bit in a word that the job later reads makes the job complete with PARITY, and in ``E_o2i`` and ``E_i2o`` the
 bit must lie in a value that the read uses. The error log names the memory and gives the buffer in address bit 20, the
 bank in bits 19 to 16 and the word in bits 15 to 0.
+
+In ``rsc_tb_top`` every path into these instances is in one generate block of ``dv/tb/rsc_tb_tests.svh``, which
+applies a list of flips in one cycle. A test times a flip from the half boundaries that the extrinsic monitor sees, or
+from the code bits of an ENCODE job, so that the word has been written by the job and has not yet been read.
+
+============================  ===========================================================================================
+Test                          What it checks
+============================  ===========================================================================================
+``top_parity``                an ``E_o2i`` data bit flipped late in iteration 2 of a model case, then frame-buffer data
+                              bits flipped before two jobs, each followed by a clean decode
+``top_parity_memories``       a data bit and the parity bit of each memory: the frame buffer in iterations 1 and 2,
+                              ``E_o2i`` in iterations 2 and 3, ``E_i2o`` in iterations 1 and 2, both decision buffers
+                              (iterations 1 to 3) and the encoder interleaver. Each job must complete once with
+                              PARITY, ``iters_used`` equal to the outer halves completed before the failing read, one
+                              error log entry with the memory, buffer, bank and word, ``STAT_PARITY`` and the
+                              interrupts, the completion and the next fetch within 256 cycles of the flip, and a clean
+                              job after it that completes OK with the model's output words. An ENCODE frame must end
+                              with ``tuser`` after no more code bits than precede the failing read
+``top_parity_first_address``  two words of one memory flipped before the half that reads them, where the word read first
+                              does not have the lower address wherever the read order allows it. The frame buffer reads
+                              every bank at one offset and reports the lowest failing bank, the inner half reads
+                              ``E_o2i`` in interleaved position order, the outer half reads ``E_i2o`` from each lane's
+                              warm-up on, the output packer reads the decision banks in step order and the encoder
+                              reads its interleaver in inner step order
+============================  ===========================================================================================
 
 Coverage
 --------
@@ -161,7 +215,9 @@ Cover module                            Points
 ======================================  ==========================================================================
 ``rsc_job_engine_cov``                  every completion status, both rings wrapping, the completion ring full
                                         with a descriptor waiting, an abort during a descriptor fetch, while the job
-                                        waits for a frame and during the completion write
+                                        waits for a frame and during the completion write, an abort and a frame
+                                        record arriving during the CRC derivation, and a check right after a job
+                                        that ended during its own derivation
 ``rsc_iter_ctrl_cov``                   every stop cause (CRC, stable decisions, iteration limit, stop request,
                                         parity, bus error), an abort in an inner half, an outer half and a packer pass
 ``rsc_decoder_cov``                     every rate, every CRC length, a parity error in every decoder memory, an outer

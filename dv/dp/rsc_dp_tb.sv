@@ -58,6 +58,7 @@ module rsc_dp_tb;
   // Expected values from the model
   slot_cfg_t cfg;
   slot_derived_t der;
+  crc_cols_t crc_cols;
   trellis_t outer_trellis;
   trellis_t inner_trellis;
   logic [ITER_W-1:0] max_iter;
@@ -137,7 +138,7 @@ module rsc_dp_tb;
     index += S;
     for (int t = 0; t < S; t++) der.own_step[t] = STEP_W'(value[index+t]);
     index += S;
-    for (int c = 0; c < CRC_COLS; c++) der.crc_cols[c] = CRC_MAX_W'(value[index+c]);
+    for (int c = 0; c < CRC_COLS; c++) crc_cols[c] = CRC_MAX_W'(value[index+c]);
     n = int'(der.n);
     w = int'(der.w);
     k = int'(cfg.k);
@@ -166,25 +167,32 @@ module rsc_dp_tb;
     $fclose(fd);
   endtask
 
-  // Frame store with one clock of read latency
+  // Frame store with two clocks of read latency
   logic flip_frame;
+  logic store_valid;
+  logic store_parity_err;
+  llr_t [S-1:0] store_llr;
 
   always_ff @(posedge clk) begin
-    llr.rd_valid <= llr.rd_en;
-    llr.rd_parity_err <= 1'b0;
-    llr.rd_err_bank <= '0;
+    store_valid <= llr.rd_en;
+    store_parity_err <= 1'b0;
 
     // Fail the reads issued in the clock of a stop kill, which the decoder must discard
     if (kill_parity && rst_n && job.stop && llr.rd_en && dut.feed_kill) begin
-      llr.rd_parity_err <= 1'b1;
+      store_parity_err  <= 1'b1;
       kill_parity_count <= kill_parity_count + 1;
     end
 
     if (llr.rd_en) begin
       for (int b = 0; b < S; b++) begin
-        llr.rd_llr[b] <= chan[b*w+int'(llr.rd_offset)];
+        store_llr[b] <= chan[b*w+int'(llr.rd_offset)];
       end
     end
+
+    llr.rd_valid <= store_valid;
+    llr.rd_parity_err <= store_parity_err;
+    llr.rd_err_bank <= '0;
+    llr.rd_llr <= store_llr;
   end
 
   assign llr.rec_valid = 1'b1;
@@ -678,6 +686,7 @@ module rsc_dp_tb;
     job.slot = '0;
     job.slot_cfg = cfg;
     job.slot_der = der;
+    job.crc_cols = crc_cols;
     job.trellis_outer = outer_trellis;
     job.trellis_inner = inner_trellis;
     job.max_iter = max_iter;

@@ -23,7 +23,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
-This tree is release 1.0 of the block, and the `VERSION` field of the `ID` register reads 0x10 for it (major number 1 in bits [15:12], minor number 0 in bits [11:8]). Its layout is not complete: the encoder, the reliability update, the job engine, the register file and the iteration controller have no passing `make pnr` run (see the known issues).
+This tree is not yet release 1.0. Its `VERSION` field of the `ID` register already reads 0x10, the value of release 1.0 (major number 1 in bits [15:12], minor number 0 in bits [11:8]), but these release checks are not met: `make pnr` has no passing run for the encoder, the reliability update, the job engine, the register file and the iteration controller (see the known issues).
 
 ## Running
 
@@ -76,7 +76,7 @@ Cells are standard cells after mapping and before buffering, counted once per in
 | whole design | 393,093 | 6.08 | 1,324,924 | 19.96 |
 | SRAM macros | 22 | 2.93 | 50 | 3.02 |
 
-In the large build each decision memory bank holds 33 words of 65 bits, under the macro threshold of `rsc_ram`, so the 16 banks are flops. They took 140,963 cells (3.13 mm^2) of the decoder in `make synth BUILD=large` on an earlier tree with the same decision memory RTL.
+`rsc_ram` maps an array of more than 4,096 stored bits (data and parity) to SRAM macros and a smaller one to flops, unless its instance sets `MAPPING` to `"macro"`, which asks for macros at any size. `rsc_ram_macro` then picks the macro type and arrangement of least area from its table of macro areas. Words past the last full row of macros can go to flops, and in an array mapped on request so can the bits past the last full column of macros. The large build's decision memory is mapped on request, so each of its 16 banks of 33 words is one 64x64 macro with the data bits and a column of 33 parity flops. The large build's column of the table above is from a tree whose decision memory was flops, which took 140,963 cells (3.13 mm^2) of the decoder.
 
 ## Layout
 
@@ -111,10 +111,10 @@ The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.t
 Three units have a layout top of reduced size:
 
 - The reliability update is 106,943 cells in the large build, so `rsc_rtu_pnr` keeps 4 of the 32 stages of each reliability row (the unit's `DEPTH` parameter, which the engine leaves at the traceback depth `TB_DEPTH`), about an eighth of its cells. Each of the 2 x 16 rows is a chain of identical stages. A stage adds the exchange delta to the previous stage of the survivor and competitor rows, compares, keeps the smaller value in a 6-bit register and feeds only the next stage, so the reduced layout holds the same register-to-register path. What does not scale down is the fan-out of `xchg_delta` and `xchg_win`, each bit of which drives every stage of its state (8 here against 64 in the engine).
-- The iteration controller is 249,357 cells at S = 8, most of them decision memory flops, so its layout top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large build's flop decision memory and its read mux over 16 banks are not laid out.
-- The register file's `SLOTS` parameter, `NUM_SLOTS` (4) unless set, sizes its slot registers and `rsc_cfg_if`, and `rsc_regfile_pnr` keeps one slot. The slots are identical copies that take the shared write data and the one commit engine's result and feed the same read-out, commit and receive selection, so one slot holds their register-to-register paths. The full unit adds two levels of 2-to-1 selection on those outputs and four loads on each write data and commit result bit. In the reduced unit the registers of slots 1 to 3 read 0 and end with PSLVERR, and an `RX_SLOT` write that names one of them is refused with PSLVERR. The commit engine, the edge tables with their two commits and the statistics do not scale with the slots, so the synthesis step of `make pnr DESIGN=rsc_regfile_pnr` still gives 49,003 cells (12,248 of them buffers from the flow's ABC script) and 3,424 port bits, past 40,000, and the register file has not been laid out.
+- The iteration controller was 249,357 cells at S = 8 when the large build's decision memory was flops, so its layout top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large build's decision memory of 16 macros and its read mux over 16 banks are not laid out.
+- The register file's `SLOTS` parameter, `NUM_SLOTS` (4) unless set, sizes its slot registers, and `rsc_regfile_pnr` keeps one slot. The slots are identical copies that take the shared write data and the one commit engine's result and feed the same read-out, commit, receive and job engine selections, so one slot holds their register-to-register paths. The full unit adds two levels of 2-to-1 selection on those outputs and four loads on each write data and commit result bit. In the reduced unit the registers of slots 1 to 3 read 0 and end with PSLVERR, an `RX_SLOT` write that names one of them is refused with PSLVERR, and the job engine's selection reports them as not committed. The slots hold the CRC length and polynomial but no CRC matrix, which the job engine derives for each job, so the configuration port carries one slot and the layout top has 1,378 port bits. The synthesis step of `make pnr DESIGN=rsc_regfile_pnr` gives 32,906 cells (8,704 of them buffers from the flow's ABC script) with one slot, under the 40,000-cell limit, and 44,955 (12,418 buffers) with all four (`DESIGN_PARAMS="SLOTS 4"`), above it, because each slot adds about 4,000 cells of registers, selection and buffers.
 
-The job engine's layout top has 17,394 port bits, most of them the configuration of all four slots, so its die is set by the pin count rather than by the cells. The pins are placed one track apart on Metal2 to Metal5 on all four edges, and the die is a 1,240 um square to hold them.
+The job engine's layout top has 5,575 port bits: the selected slot's configuration, the two job ports and one port for the CRC column matrix that the decoder and the encoder share. Two tracks apart they would need a 1,270 um die, so they are placed one track apart on Metal2 and Metal3, which needs about 640 um. The die is a 900 um square, set by the cells, which fill about 36 % of its core.
 
 `python3 scripts/pnr_table.py --out <OUT>` reads each unit's reports under `<OUT>/pnr` and prints this table, and `--out` can be repeated for runs made in several folders. Cells are counted after synthesis, the cell area and utilization after routing, with the buffers that the flow adds and, for a unit with macros, the macros. The slack is the worst of each corner after routing, with parasitics extracted from the routed wires. A unit whose reports are incomplete, or whose layout has a negative slack, an unrouted net or a router DRC violation, still gets a row, with FAIL and the reason in its result column, and the script then exits with an error.
 
@@ -152,9 +152,9 @@ Figures with the command that measured each. A row measured on an earlier tree s
 
 | figure | target | result | measured by |
 |---|---|---|---|
-| Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.97 Mbit/s (26,250 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
-| Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (99,994 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
-| Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 18.52 Mbit/s large (28,311 cycles per job), 4.85 Mbit/s small (108,196 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
+| Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.97 Mbit/s (26,257 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
+| Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (100,001 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
+| Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 18.51 Mbit/s large (28,318 cycles per job), 4.85 Mbit/s small (108,203 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
 | Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | 0.001 dB (fixed point 2.024 dB, floating point 2.023 dB, from points at 2.00 and 2.05 dB with 7 to 16 frame errors each) | `make model MODEL_ARGS="--workers 2"` |
 | Reference check, information bits and errors per point | at least 1,000,000 bits and 100 errors | 2,162,688 bits with 320 fixed-point and 263 floating-point errors at 2.00 dB, 1,572,864 bits with 102 and 125 errors at 2.05 dB (the two points of the 1e-4 crossing) | `make model MODEL_ARGS="--workers 2"` |
 | BER 1e-4 reached, K = 2,048, rate 1/2, inner code (1 + D^2)/(1 + D + D^2), large build, fixed point | none set | at 14.17 dB (points near 1e-4 hold 0 to 4 frame errors in 576 to 672 frames), on an earlier tree with the same decoder model | `make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5,14 --max-bits 1.2e6"`, then `--points 14.5 --max-bits 1.1e6 --include` with the first run's `curves.txt` |
