@@ -112,9 +112,11 @@ DIE_SIDE_rsc_encoder_pnr = 940
 PLACE_DENSITY_rsc_encoder_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_encoder_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 
-# At S = 2 the iteration controller's 12 macros stand in two rows of extrinsic array macros and a
-# column of decision memory macros, with a band of cells at least 100 um wide in front of every
-# macro and a spine between them, which needs a 1,700 um die.
+# At S = 2 the iteration controller's 12 macros stood in three columns with 40 um channels on a
+# 1,620 um die, where global routing ended with 8,225 overflows between the columns and along the
+# bottom edge. With a band of cells at least 146 um wide in front of every macro, a 117 um spine
+# and the pins only at the band ends, it needs a 1,700 um die, and global routing of
+# make pnr DESIGN=rsc_iter_ctrl_pnr ends without overflow.
 DIE_SIDE_rsc_iter_ctrl_pnr = 1700
 
 # The job engine's 5,575 port bits would need a 1,270 um die two tracks apart, so they sit one

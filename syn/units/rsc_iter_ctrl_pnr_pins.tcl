@@ -73,4 +73,5 @@ foreach edge {left right bottom top} length [list $die_height $die_height $die_w
   }
 }
 
+# Hand the exclusions to place_pins, which the flow calls with PLACE_PINS_ARGS after this script
 set ::env(PLACE_PINS_ARGS) [concat [env_var_or_empty PLACE_PINS_ARGS] $excludes]

@@ -23,7 +23,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
-This tree is not yet release 1.0. Its `VERSION` field of the `ID` register already reads 0x10, the value of release 1.0 (major number 1 in bits [15:12], minor number 0 in bits [11:8]), but these release checks are not met: `make pnr` has no passing run for the encoder, the reliability update, the job engine, the register file and the iteration controller (see the known issues).
+This tree is not yet release 1.0. Its `VERSION` field of the `ID` register already reads 0x10, the value of release 1.0 (major number 1 in bits [15:12], minor number 0 in bits [11:8]), but these release checks are not met: `make pnr` has no passing run for the encoder, the reliability update, the job engine and the register file (see the known issues).
 
 ## Running
 
@@ -100,13 +100,13 @@ Detailed routing starts from many Metal2 shorts where cells are packed, while Me
 
 After clock tree synthesis a flop or macro input that takes its data straight from an input port misses hold, because the clock latency and the 0.25 ns uncertainty exceed the 0.5 ns minimum input delay. It misses by up to 0.06 ns in the AXI manager, 0.24 ns in the output packer and 1.67 ns at the SRAM macro inputs of the iteration controller, and each such input needs one or more delay buffers. At a 0.2 ns margin and the default buffer limit, hold repair stopped with RSZ-0060 in the AXI manager, the hard decision traceback and the iteration controller, so such units are repaired to a 0.1 ns margin, and most of them get a buffer limit of 100 %, which `syn/repair_limits.tcl` passes to the resizer. The table below checks the hold slack of the routed layout at both corners.
 
-The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.tcl`, which the flow sources before its macro placer. Every macro faces a channel of standard cells with its pins, and no macro sits within 17 um of the core edge, so the port pins are routed past them. The LLR store's 32 macros stand in four rows of eight, one column per bank, and the two rows of each buffer face each other across a 47 um channel. The encoder's two macros sit side by side in the middle of its die. The iteration controller's 12 macros stand in three columns, with the extrinsic array macros in the outer columns, their pins toward a band of cells across the middle of the core, and the decision memory macros in facing pairs in the middle column. The macro placer (`rtl_macro_placer`) needed a 1,700 um die for the LLR store, spread each bank over the die and turned some macro pins toward the core edge. A macro edge is kept clear of the TopMetal1 straps, because a strap within the halo of the macro power grid loses its vias to the Metal1 rails (PDN-0110). The dies of the LLR store and the iteration controller are set by their macros, so their cells fill only a small part of the core between them. At 800 um the encoder's cells filled 57 % of the core left by its macros after global placement, so its die is 940 um. The floorplans below are from runs stopped after placement. Cells are counted after synthesis, and the cell area after global placement includes the tie cells and buffers that the flow adds.
+The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.tcl`, which the flow sources before its macro placer. Every macro faces a channel of standard cells with its pins, and no macro sits within 17 um of the core edge, so the port pins are routed past them. The LLR store's 32 macros stand in four rows of eight, one column per bank, and the two rows of each buffer face each other across a 47 um channel. The encoder's two macros sit side by side in the middle of its die. The iteration controller's extrinsic array macros stand in two rows on the left of its core, with their pins toward a 359 um band of cells between the rows. Its decision memory macros fill a column on the right, where the two buffers of each bank and column face each other across a 146 um band, and a 117 um spine of cells separates the two blocks. Every band runs out to a core edge, and `syn/units/rsc_iter_ctrl_pnr_pins.tcl` places the port pins only where an edge meets a band or the spine, so that no port wire has to pass a macro on its way to the cells. The macro placer (`rtl_macro_placer`) needed a 1,700 um die for the LLR store, spread each bank over the die and turned some macro pins toward the core edge. A macro edge is kept clear of the TopMetal1 straps, because a strap within the halo of the macro power grid loses its vias to the Metal1 rails (PDN-0110). The dies of the LLR store and the iteration controller are set by their macros, so their cells fill only a small part of the core between them. At 800 um the encoder's cells filled 57 % of the core left by its macros after global placement, so its die is 940 um. The floorplans below are from runs stopped after placement, apart from the iteration controller's, which is read from the placement of its full run. Cells are counted after synthesis, and the cell area after global placement includes the tie cells and buffers that the flow adds.
 
 | unit | die (um) | macros | macro area (mm^2) | cells after synthesis | cell area after global placement (um^2) | utilization of the core left by the macros | measured by |
 |---|---:|---|---:|---:|---:|---:|---|
 | rsc_llr_store_pnr | 1,560 | 32 of 1024x8 | 1.581 | 2,220 | 60,483 | 8.4 % | `make pnr DESIGN=rsc_llr_store_pnr PNR_STEP=place` |
 | rsc_encoder_pnr | 940 | 2 of 1024x16 | 0.159 | 14,137 | 236,166 | 36.5 % | `make pnr DESIGN=rsc_encoder_pnr PNR_STEP=place` |
-| rsc_iter_ctrl_pnr | 1,620 | 4 of 4096x16, 8 of 256x48 | 1.597 | 3,154 | 72,962 | 8.2 % | `make pnr DESIGN=rsc_iter_ctrl_pnr PNR_STEP=place` |
+| rsc_iter_ctrl_pnr | 1,700 | 4 of 4096x16, 8 of 256x48 | 1.597 | 3,554 | 86,692 | 7.5 % | `make pnr DESIGN=rsc_iter_ctrl_pnr` |
 
 Three units have a layout top of reduced size:
 
@@ -124,13 +124,14 @@ The job engine's layout top has 5,575 port bits: the selected slot's configurati
 | rsc_frame_sync_pnr | 28,169 | 0 | 443,307 | 1.386 | 34 % | 4.027 | 0.656 | 7.201 | 0.116 | 29,532 of 29,532 | 0 | pass | `make pnr DESIGN=rsc_frame_sync_pnr` |
 | rsc_llr_store_pnr | 2,252 | 32 | 1,658,060 | 2.434 | 72 % | 0.112 | 0.793 | 7.005 | 0.170 | 5,443 of 5,443 | 0 | pass | `make pnr DESIGN=rsc_llr_store_pnr` |
 | rsc_qpp_gen_pnr | 1,582 | 0 | 21,796 | 0.078 | 39 % | 5.503 | 0.114 | 9.040 | 0.083 | 1,955 of 1,955 | 0 | pass | `make pnr DESIGN=rsc_qpp_gen_pnr` |
+| rsc_iter_ctrl_pnr | 3,554 | 12 | 1,726,170 | 2.890 | 63 % | 3.981 | 0.387 | 8.607 | 0.083 | 9,800 of 9,800 | 0 | pass | `make pnr DESIGN=rsc_iter_ctrl_pnr` |
 | rsc_metric_manager | 7,601 | 0 | 98,174 | 0.306 | 37 % | 1.450 | 0.379 | 6.072 | 0.131 | 7,995 of 7,995 | 0 | pass | `make pnr DESIGN=rsc_metric_manager` |
 | rsc_htu | 12,544 | 0 | 236,520 | 0.589 | 45 % | 2.781 | 0.361 | 5.569 | 0.053 | 16,368 of 16,368 | 0 | pass | `make pnr DESIGN=rsc_htu` |
 | rsc_output_calc | 1,935 | 0 | 29,985 | 0.058 | 76 % | 6.213 | 0.392 | 9.378 | 0.173 | 2,672 of 2,672 | 0 | pass | `make pnr DESIGN=rsc_output_calc` |
 | rsc_out_packer_pnr | 14,638 | 0 | 242,928 | 0.640 | 42 % | 0.599 | 0.354 | 4.719 | 0.043 | 21,480 of 21,480 | 0 | pass | `make pnr DESIGN=rsc_out_packer_pnr` |
 | rsc_axi_mgr_pnr | 2,366 | 0 | 60,742 | 0.152 | 50 % | 6.714 | 0.170 | 7.113 | 0.087 | 4,662 of 4,662 | 0 | pass | `make pnr DESIGN=rsc_axi_mgr_pnr` |
 
-The table is from `python3 scripts/pnr_table.py` on the finished runs. The metric manager's detailed routing was stopped once during its antenna repair and then run again from its global route with the flow's `do-5_2_route` and `do-finish` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller failed twice, the job engine once, and the encoder, the reliability update and the register file have no finished layout (see the known issues).
+The table is from `python3 scripts/pnr_table.py` on the finished runs. The metric manager's detailed routing was stopped once during its antenna repair and then run again from its global route with the flow's `do-5_2_route` and `do-finish` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller passes with the floorplan described above, after two runs on a 1,620 um die in three macro columns had failed in hold repair and in global routing. The job engine failed once, and the encoder, the reliability update and the register file have no finished layout (see the known issues).
 
 ## Adding files and tests
 
@@ -168,7 +169,7 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Area, standard cells before buffering and SRAM macros | none set | small build 393,093 cells (6.08 mm^2) and 22 macros (2.93 mm^2); large build 1,324,924 cells (19.96 mm^2) and 50 macros (3.02 mm^2) | `make synth BUILD=small`, `make synth BUILD=large` |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,266 of 3,308), 98.1 % of branches (1,784 of 1,818); small 98.8 % of lines (3,269 of 3,308), 98.1 % of branches (1,784 of 1,818); 80 of the 80 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | 19 min 35 s on 8 cores, with 125 minutes of user and 11 minutes of system CPU time, while one unit layout finished beside it. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | nine units pass: ingress, frame synchronizer, LLR store, QPP generator, metric manager, hard decision traceback, output calculation, output packer and AXI manager, worst setup slack 0.112 ns (LLR store, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The iteration controller failed twice and the job engine once, and the encoder, the reliability update and the register file have no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | ten units pass: ingress, frame synchronizer, LLR store, QPP generator, iteration controller, metric manager, hard decision traceback, output calculation, output packer and AXI manager, worst setup slack 0.112 ns (LLR store, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The job engine failed once, and the encoder, the reliability update and the register file have no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
