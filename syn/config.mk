@@ -112,9 +112,12 @@ DIE_SIDE_rsc_encoder_pnr = 940
 PLACE_DENSITY_rsc_encoder_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_encoder_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 
-# At S = 2 the iteration controller's 12 macros stand in three columns that need a 1,620 um die,
-# so its cells fill only 8.2 % of the core left by them after global placement, not 35 %.
-DIE_SIDE_rsc_iter_ctrl_pnr = 1620
+# At S = 2 the iteration controller's 12 macros stood in three columns with 40 um channels on a
+# 1,620 um die, where global routing ended with 8,225 overflows between the columns and along the
+# bottom edge. With a band of cells at least 146 um wide in front of every macro, a 117 um spine
+# and the pins only at the band ends, it needs a 1,700 um die, and global routing of
+# make pnr DESIGN=rsc_iter_ctrl_pnr ends without overflow.
+DIE_SIDE_rsc_iter_ctrl_pnr = 1700
 
 # The job engine's 5,575 port bits would need a 1,270 um die two tracks apart, so they sit one
 # track apart on Metal2 and Metal3, which needs about 640 um. Its cells then set the die: the
@@ -141,6 +144,8 @@ export GRT_LAYER_ADJUSTMENT = $(or $(GRT_LAYER_ADJUSTMENT_$(DESIGN_NAME)),Metal2
 export MACRO_PLACE_HALO ?= $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),40 40)
 # Fixed macro locations, for a unit that has a file of them
 export MACRO_PLACEMENT_TCL = $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_macros.tcl)
+# Pin segments, for a unit that has a file of them
+export PRE_IO_PLACEMENT_TCL = $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_pins.tcl)
 
 # The power ring ends 16.5 um outside the core, and with less than 20 um to the die edge its
 # Metal3 vias come too close to the pins on the left and right edges
