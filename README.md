@@ -167,7 +167,7 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 17 in control logic and 13 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason | `make mutants` |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.075 ns, large build 5.219 ns, no failing path | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 393,093 cells (6.08 mm^2) and 22 macros (2.93 mm^2); large build 1,324,924 cells (19.96 mm^2) and 50 macros (3.02 mm^2) | `make synth BUILD=small`, `make synth BUILD=large` |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.7 % of lines (3,266 of 3,308), 98.1 % of branches (1,784 of 1,818); small 98.8 % of lines (3,269 of 3,308), 98.1 % of branches (1,784 of 1,818); 80 of the 80 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.9 % of lines (3,384 of 3,423), 98.2 % of branches (1,841 of 1,875); small 98.9 % of lines (3,387 of 3,423), 98.2 % of branches (1,841 of 1,875); 83 of the 83 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | 19 min 35 s on 8 cores, with 125 minutes of user and 11 minutes of system CPU time, while one unit layout finished beside it. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
 | Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | ten units pass: ingress, frame synchronizer, LLR store, QPP generator, iteration controller, metric manager, hard decision traceback, output calculation, output packer and AXI manager, worst setup slack 0.112 ns (LLR store, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The job engine failed once, and the encoder, the reliability update and the register file have no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
