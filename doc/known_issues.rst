@@ -65,33 +65,35 @@ Implementation and sign-off
      - Reason and status
    * - Timing after routing is known only for the units that ``make pnr`` has finished.
      - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. The
-       small build meets 64 MHz with 4.075 ns of setup slack and the large build with 5.219 ns, so no path was fixed
-       in the RTL. Wire delay, the reset net and hold at both corners are checked only by ``make pnr``, and only for
-       the units whose layout has finished (README, section Layout).
+       large build of this tree meets 64 MHz with 6.487 ns of setup slack, and the small build met it with 4.075 ns on
+       an earlier tree, so no path was fixed in the RTL. Wire delay, the reset net and hold at both corners are checked
+       only by ``make pnr``, and only for the units whose layout has finished (README, section Layout).
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
-     - Every macro read path of both builds meets timing before placement. The closest is the LLR store read into the
-       inner scheduler, with 4.075 ns of slack in the small build and 5.219 ns in the large one (``make synth``). The
-       margin left for wires is checked only after placement. In the routed LLR store the path from a macro to an
-       output port has 0.112 ns of setup slack at the slow corner against the 4.0 ns output delay of the layout top
-       (``make pnr DESIGN=rsc_llr_store_pnr``).
-   * - The decision memory read of the large build has not been timed since the memory moved to SRAM macros.
+     - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
+       the unit. The closest macro read path of the large build is the LLR store read into its own read register,
+       with 6.487 ns of slack, and the decision memory read has 7.996 ns (``make synth BUILD=large``). The margin left
+       for wires is checked only after placement. The routed LLR store, laid out before its read data was registered,
+       had 0.112 ns of setup slack at the slow corner from a macro to an output port (``make pnr
+       DESIGN=rsc_llr_store_pnr``).
+   * - The large build's decision memory macros have not been laid out.
      - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit threshold of ``rsc_ram``, so the bank asks
-       for the macro mapping. A bank is one 64x64 macro with the 64 data bits and a column of 33 flops with the
-       parity bits, 16 macros (0.81 mm^2) and 528 flops in all, against 140,963 cells (3.13 mm^2) of flops before.
-       The read latency is one clock, as before. The 64x64 macro delivers its data about 5.2 ns after the clock, and
-       the read into the output packer, which has 7.394 ns of slack from the 256x48 macros of the small build
-       (``make synth BUILD=small``), gains two levels of bank select. The next ``make synth BUILD=large`` checks it.
+       for the macro mapping. A bank is one 64x64 macro with the 64 data bits and a column of 33 flops with the parity
+       bits, 16 macros (0.81 mm^2) and 528 flops in all, against 140,963 cells (3.13 mm^2) of flops before. The read
+       meets timing before placement with 7.996 ns of slack (``make synth BUILD=large``). The iteration controller's
+       layout top sets S = 2, where each bank is two 256x48 macros, so these 16 macros and their read select over 16
+       banks have no layout.
    * - The small build's decision memory banks use two 256x48 macros each.
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
-   * - The register file and job engine figures of ``make synth`` predate the CRC matrix derived per job.
+   * - The small build's figures of ``make synth`` and ``make gate`` are from an earlier tree.
      - The slots now keep only the CRC length and polynomial, and the job engine derives each job's matrix (Decoding
-       algorithm, section Job derivations). That removed the 10,240 flops of matrices from the register file and the
-       latched copy from the job engine, and the configuration port now carries one selected slot. The README's
-       synthesis table (50,351 cells for the register file and 17,928 for the job engine in the small build) has not
-       been measured again. The synthesis step of ``make pnr DESIGN=rsc_regfile_pnr`` gives 32,906 cells with one slot
-       and 44,955 with four, and the job engine's layout top has 5,575 port bits instead of 17,394.
+       algorithm, section Job derivations), and every macro read is registered in the unit that owns the macro. The
+       large build was synthesized and timed again on this tree (the register file went from 56,759 to 31,521 cells
+       and the job engine from 17,966 to 14,589), but the small build's synthesis table column (50,351 cells for the
+       register file and 17,928 for the job engine), its slack and the gate-level runs on its netlist were not
+       repeated. The synthesis step of ``make pnr DESIGN=rsc_regfile_pnr`` gives 32,906 cells with one slot and
+       44,955 with four.
    * - The CI time on a 2-core machine is estimated, not measured.
      - ``bash .ci/run`` took 19 min 35 s on 8 cores with 136 minutes of CPU time, so it is estimated at about 70
        minutes on 2 cores (README, section Results). The C++ builds of the testbenches take about half of the test
@@ -102,33 +104,31 @@ Implementation and sign-off
        at ``-O1`` was stopped after half an hour on it. The register file testbench has three such files of
        4.8 to 9.5 MB. Marking the testbench's larger tasks ``/*verilator no_inline_task*/`` would keep them as
        functions of their own and has not been tried.
-   * - The encoder, the reliability update, the job engine and the register file have no finished layout, so the
-       release check of ``make pnr`` is not met for them.
-     - The layouts ran four to six at a time on a shared 8-core machine, where detailed routing alone took one to three
-       hours for a unit of 10,000 to 30,000 cells. The encoder (``make pnr DESIGN=rsc_encoder_pnr``, 940 um die)
-       started detailed routing with 19,399 violations and had not finished when the results were recorded, nor had
-       the reliability update at 4 stages per row (``make pnr DESIGN=rsc_rtu_pnr``), which had reached detailed
-       routing. The job engine (``make pnr DESIGN=rsc_job_engine_pnr``) stopped in clock tree synthesis when hold repair
-       reached the buffer limit (RSZ-0060) after 8,464 buffers with 0.145 ns still missing, because each of its 17,394
-       input bits feeds a flop. A second run with the 0.1 ns margin and 100 % buffer limit of the other units with
-       many input flops had not finished. The register file's layout top keeps one of the four slots and still has
-       49,003 cells after the flow's synthesis, past 40,000 (36,532 with the mapping of ``make synth``, which adds no
-       buffers), because the commit engine, the edge tables and the statistics do not scale with the slots (README,
-       section Layout), so it was not run. Laying out ``rsc_slot_commit`` on its own, or deriving the CRC matrix at
-       job start (see the register file entry above), would bring it under the limit.
-   * - The iteration controller's layout fails, after two attempts, in global routing and in setup timing at its
-       ports.
-     - ``make pnr DESIGN=rsc_iter_ctrl_pnr`` lays it out at S = 2 with 12 macros on a 1,620 um die (README, section
-       Layout). The first run stopped in clock tree synthesis when hold repair reached the buffer limit (RSZ-0060),
-       with 898 macro inputs fed from input ports missing hold by up to 1.672 ns. The second run, with a 0.1 ns margin
-       and a 100 % buffer limit, met hold with 1,851 buffers but ended global routing with 8,225 overflows
-       (GRT-0116), in the channels between the macro columns and along the bottom edge where the pins of the band of
-       cells leave the core. After clock tree synthesis its worst setup slack was -0.51 ns, from an extrinsic array
-       macro through the parity tree to the output ``o2i_parity_err`` (9.0 ns from the macro clock to its data,
-       1.23 ns of clock latency, and the 4.0 ns output delay of the layout top). In the design that output stays
-       inside the decoder, whose macro read paths have at least 4.075 ns of slack in ``make synth BUILD=small``. A
-       wider middle band and channels, and a layout top whose port delays follow the clock latency, are the next
-       steps.
+   * - The encoder's layout misses hold by 0.086 ns at the fast corner.
+     - ``make pnr DESIGN=rsc_encoder_pnr`` (940 um die, placement density 0.4, more of Metal2 and Metal3 left free in
+       global routing) routes every net with no router DRC violation and meets setup with 0.086 ns at the slow corner
+       and 6.518 ns at the fast one. After routing, the address pin ``A_ADDR[0]`` of an interleaver macro (1024x16)
+       misses its hold requirement at the fast corner by 0.086 ns (0.788 ns arrival against 0.874 ns). Hold was
+       repaired to a 0.1 ns margin before routing, and the routed wires took more than that margin. This is the first
+       run of the encoder that finished. The next run repairs hold to the flow's default margin of 0.2 ns. The run was
+       made on the tree before the configuration path carried one slot, which moved the encoder's CRC matrix input to
+       a port of its own and changed none of its logic.
+   * - The reliability update has no finished layout.
+     - ``make pnr DESIGN=rsc_rtu_pnr`` (4 of the 32 stages of each row) was stopped in detailed routing after an hour,
+       with 7,215 violations after its second pass, to give the machine to the units that this tree changed. An
+       earlier run had also not finished detailed routing. Each bit of ``xchg_delta`` and ``xchg_win`` drives every
+       stage of its state, which crowds the routing around those nets.
+   * - The LLR store and the output packer have not been laid out since their read data was registered.
+     - Both passed ``make pnr`` on an earlier tree (README, section Layout). The LLR store now registers its read data
+       and parity result, and the output packer its decision words with their parity and compare, one clock after the
+       memory read. The register-to-register paths are shorter than before, and the new layout has not been run.
+   * - The job engine and the register file have no finished layout.
+     - Their layout tops now carry one slot on the configuration port (job engine 5,575 port bits on a 900 um die,
+       register file 1,378 port bits and 32,906 cells with one of its four slots). ``make pnr
+       DESIGN=rsc_job_engine_pnr`` and ``make pnr DESIGN=rsc_regfile_pnr`` had reached detailed routing when these
+       results were recorded. The register file with all four slots is 44,955 cells in the flow's synthesis, past
+       40,000, so its layout top keeps one slot (README, section Layout). An earlier run of the job engine, with
+       17,394 port bits, had stopped in clock tree synthesis at the hold repair buffer limit.
    * - The metric manager's layout figures do not come from a plain ``make pnr DESIGN=rsc_metric_manager`` of this
        tree.
      - Its floorplan had the core 17.5 um inside the die, where ``syn/config.mk`` now gives 20 um, and its detailed
@@ -136,6 +136,10 @@ Implementation and sign-off
    * - The output packer passes only with its third run's settings.
      - Its first two runs, at a placement density of 0.6, did not finish detailed routing. The third, at 0.4 and with
        more of Metal2 and Metal3 left free in global routing, passes (README, section Layout).
+   * - The inner scheduler and the outer reader write out their two read-latency stages twice.
+     - Each carries its step flags through a first and a second register stage, added when the memories began to
+       register their read data, as two blocks of the same form. One packed stage type with a two-entry array would
+       say it once. The stages were left as they are to keep this tree's test results.
    * - The mutant table holds 17 faults in control logic and 13 in other logic.
      - Rows m016 and m030 were in other logic and left the table when their lines were gone. A draw of a single row
        takes it from control logic, so their replacements m031 and m032 put control logic two faults above half.

@@ -23,7 +23,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
-This tree is not yet release 1.0. Its `VERSION` field of the `ID` register already reads 0x10, the value of release 1.0 (major number 1 in bits [15:12], minor number 0 in bits [11:8]), but these release checks are not met: `make pnr` has no passing run for the encoder, the reliability update, the job engine and the register file (see the known issues).
+This tree is not yet release 1.0. Its `VERSION` field of the `ID` register already reads 0x10, the value of release 1.0 (major number 1 in bits [15:12], minor number 0 in bits [11:8]), but these release checks are not met: `make pnr` has no passing run for the encoder, the reliability update, the job engine and the register file, the LLR store and the output packer have not been laid out since their read data was registered, and the small build's synthesis and gate-level runs are from an earlier tree (see the known issues).
 
 ## Running
 
@@ -58,25 +58,27 @@ Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run l
 
 `scripts/synth_report.py` writes the summary to `build/synth/<BUILD>/summary.rpt` and fails the target on a missing, cut or unreadable report. It lists the cells and area of each unit, the macros, the worst setup slack of each path group, the ten worst paths and the worst setup slack into each unit. The worst path into each unit is in `unit_paths.rpt` next to it.
 
-Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. Both columns are from the RTL of this tree (`make synth BUILD=small` and `make synth BUILD=large`). The small build has 4.075 ns of worst setup slack and the large build 5.219 ns, and neither has a failing path. Units whose RTL did not change have differed by up to 1.6 % between runs on different trees, and the cause was not looked into. `make synth-netlist` (Yosys) needs about 1.2 GB for either build and took 24 minutes for the large one, and `make synth-timing BUILD=large` peaked at 6.9 GB and took 40 minutes, both on a loaded 8-core machine.
+Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. The large build's column is from the RTL of this tree (`make synth BUILD=large`), which has 6.487 ns of worst setup slack and no failing path. Its closest paths run from the LLR store macros into the store's new read registers, and the decision memory read has 7.996 ns. The small build's column is from an earlier tree, before the slots lost their CRC matrices and before the memories registered their read data, and it had 4.075 ns of worst setup slack. Units whose RTL did not change have differed by up to 1.6 % between runs on different trees, and the cause was not looked into. `make synth-netlist` (Yosys) needs about 1.2 GB for either build and took 43 minutes for the large one, and `make synth-timing BUILD=large` peaked at 6.1 GB and took 78 minutes, both on a loaded 8-core machine.
+
+Two changes of this tree show in the table. The slots of the register file no longer hold CRC column matrices, which the job engine now derives for each job, so the register file went from 56,759 cells (1.29 mm^2) to 31,521 (0.63 mm^2) in the large build and the job engine from 17,966 (0.37 mm^2) to 14,589 (0.27 mm^2). The large build's decision memory moved from flops to 16 SRAM macros, which took the decoder from 1,210,263 cells (17.65 mm^2) and 32 macros to 1,092,056 cells (14.81 mm^2) and 32 more macros, and the whole large build from 19.96 mm^2 of cells and 3.02 mm^2 of macros to 16.35 mm^2 and 3.82 mm^2.
 
 | unit | small build cells | small build area (mm^2) | large build cells | large build area (mm^2) |
 |---|---|---|---|---|
-| SISO engine, one of S | 130,708 | 1.75 | 127,959 | 1.73 |
-| metric manager | 7,313 | 0.09 | 7,393 | 0.09 |
+| SISO engine, one of S | 130,708 | 1.75 | 129,824 | 1.74 |
+| metric manager | 7,313 | 0.09 | 7,363 | 0.09 |
 | hard decision traceback | 9,222 | 0.16 | 9,222 | 0.16 |
-| reliability update | 109,772 | 1.38 | 106,943 | 1.36 |
+| reliability update | 109,772 | 1.38 | 108,838 | 1.38 |
 | output calculation | 1,723 | 0.02 | 1,723 | 0.02 |
-| decoder, all engines | 285,798 | 3.86 | 1,210,263 | 17.65 |
-| receive path | 24,523 | 0.39 | 25,354 | 0.41 |
-| job engine | 17,928 | 0.37 | 17,966 | 0.37 |
+| decoder, all engines | 285,798 | 3.86 | 1,092,056 | 14.81 |
+| receive path | 24,523 | 0.39 | 25,612 | 0.41 |
+| job engine | 17,928 | 0.37 | 14,589 | 0.27 |
 | AXI manager | 1,999 | 0.04 | 1,999 | 0.04 |
-| register file | 50,351 | 1.22 | 56,759 | 1.29 |
-| encoder | 12,494 | 0.20 | 12,583 | 0.20 |
-| whole design | 393,093 | 6.08 | 1,324,924 | 19.96 |
-| SRAM macros | 22 | 2.93 | 50 | 3.02 |
+| register file | 50,351 | 1.22 | 31,521 | 0.63 |
+| encoder | 12,494 | 0.20 | 12,465 | 0.20 |
+| whole design | 393,093 | 6.08 | 1,178,242 | 16.35 |
+| SRAM macros | 22 | 2.93 | 66 | 3.82 |
 
-`rsc_ram` maps an array of more than 4,096 stored bits (data and parity) to SRAM macros and a smaller one to flops, unless its instance sets `MAPPING` to `"macro"`, which asks for macros at any size. `rsc_ram_macro` then picks the macro type and arrangement of least area from its table of macro areas. Words past the last full row of macros can go to flops, and in an array mapped on request so can the bits past the last full column of macros. The large build's decision memory is mapped on request, so each of its 16 banks of 33 words is one 64x64 macro with the data bits and a column of 33 parity flops. The large build's column of the table above is from a tree whose decision memory was flops, which took 140,963 cells (3.13 mm^2) of the decoder.
+`rsc_ram` maps an array of more than 4,096 stored bits (data and parity) to SRAM macros and a smaller one to flops, unless its instance sets `MAPPING` to `"macro"`, which asks for macros at any size. `rsc_ram_macro` then picks the macro type and arrangement of least area from its table of macro areas. Words past the last full row of macros can go to flops, and in an array mapped on request so can the bits past the last full column of macros. The large build's decision memory is mapped on request, so each of its 16 banks of 33 words is one 64x64 macro with the data bits and a column of 33 parity flops. Its 16 macros take 0.81 mm^2, where the flops of the earlier tree took 140,963 cells (3.13 mm^2).
 
 ## Layout
 
@@ -129,9 +131,10 @@ The job engine's layout top has 5,575 port bits: the selected slot's configurati
 | rsc_htu | 12,544 | 0 | 236,520 | 0.589 | 45 % | 2.781 | 0.361 | 5.569 | 0.053 | 16,368 of 16,368 | 0 | pass | `make pnr DESIGN=rsc_htu` |
 | rsc_output_calc | 1,935 | 0 | 29,985 | 0.058 | 76 % | 6.213 | 0.392 | 9.378 | 0.173 | 2,672 of 2,672 | 0 | pass | `make pnr DESIGN=rsc_output_calc` |
 | rsc_out_packer_pnr | 14,638 | 0 | 242,928 | 0.640 | 42 % | 0.599 | 0.354 | 4.719 | 0.043 | 21,480 of 21,480 | 0 | pass | `make pnr DESIGN=rsc_out_packer_pnr` |
+| rsc_encoder_pnr | 14,139 | 2 | 444,237 | 0.884 | 55 % | 0.086 | 0.169 | 6.518 | -0.086 | 23,249 of 23,249 | 0 | FAIL: negative hold slack at the fast corner | `make pnr DESIGN=rsc_encoder_pnr` |
 | rsc_axi_mgr_pnr | 2,366 | 0 | 60,742 | 0.152 | 50 % | 6.714 | 0.170 | 7.113 | 0.087 | 4,662 of 4,662 | 0 | pass | `make pnr DESIGN=rsc_axi_mgr_pnr` |
 
-The table is from `python3 scripts/pnr_table.py` on the finished runs. The metric manager's detailed routing was stopped once during its antenna repair and then run again from its global route with the flow's `do-5_2_route` and `do-finish` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller passes with the floorplan described above, after two runs on a 1,620 um die in three macro columns had failed in hold repair and in global routing. The job engine failed once, and the encoder, the reliability update and the register file have no finished layout (see the known issues).
+The table is from `python3 scripts/pnr_table.py` on the finished runs. The metric manager's detailed routing was stopped once during its antenna repair and then run again from its global route with the flow's `do-5_2_route` and `do-finish` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller passes with the floorplan described above, after two runs on a 1,620 um die in three macro columns had failed in hold repair and in global routing. The LLR store and the output packer were laid out on an earlier tree. Since then both register the read data of their memories one clock later (the LLR store its read data and parity result, the output packer its decision words and their parity and compare), and neither has been laid out again. The encoder was laid out on the tree before the configuration path carried one slot, which moved its CRC matrix input to a port of its own and changed none of its logic. Every net is routed with no DRC violation and setup is met at both corners, but hold misses by 0.086 ns at the fast corner at an address pin of an interleaver macro (see the known issues). The job engine and the register file, whose layout tops now carry one slot, have no finished layout yet, and the reliability update has none either (see the known issues).
 
 ## Adding files and tests
 
@@ -165,13 +168,13 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Bounded recovery, cycles from an abort, an AXI error response or a parity error to the completion write and the next descriptor fetch | a completion is written and the subsystem is ready again within 256 cycles | at most 163 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
 | Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 17 in control logic and 13 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason | `make mutants` |
-| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 4.075 ns, large build 5.219 ns, no failing path | `make synth BUILD=small`, `make synth BUILD=large` |
-| Area, standard cells before buffering and SRAM macros | none set | small build 393,093 cells (6.08 mm^2) and 22 macros (2.93 mm^2); large build 1,324,924 cells (19.96 mm^2) and 50 macros (3.02 mm^2) | `make synth BUILD=small`, `make synth BUILD=large` |
+| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | large build 6.487 ns, no failing path; small build 4.075 ns on an earlier tree | `make synth BUILD=large`, `make synth BUILD=small` |
+| Area, standard cells before buffering and SRAM macros | none set | large build 1,178,242 cells (16.35 mm^2) and 66 macros (3.82 mm^2); small build 393,093 cells (6.08 mm^2) and 22 macros (2.93 mm^2) on an earlier tree | `make synth BUILD=large`, `make synth BUILD=small` |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.9 % of lines (3,384 of 3,423), 98.2 % of branches (1,841 of 1,875); small 98.9 % of lines (3,387 of 3,423), 98.2 % of branches (1,841 of 1,875); 83 of the 83 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | 19 min 35 s on 8 cores, with 125 minutes of user and 11 minutes of system CPU time, while one unit layout finished beside it. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | ten units pass: ingress, frame synchronizer, LLR store, QPP generator, iteration controller, metric manager, hard decision traceback, output calculation, output packer and AXI manager, worst setup slack 0.112 ns (LLR store, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The job engine failed once, and the encoder, the reliability update and the register file have no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
-| Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
-| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | ten units pass: ingress, frame synchronizer, LLR store, QPP generator, iteration controller, metric manager, hard decision traceback, output calculation, output packer and AXI manager, worst setup slack 0.112 ns (LLR store, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The LLR store and the output packer were laid out before their read data was registered. The encoder misses hold by 0.086 ns at the fast corner, and the reliability update, the job engine and the register file have no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
+| Gate-level netlist of the small build, one top-level test | passes | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues, on an earlier tree | `make synth BUILD=small`, then `make gate-sim` |
+| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known, on an earlier tree | `make synth BUILD=small`, then `make gate-reset` |
 
 ## Known issues
 
