@@ -67,7 +67,6 @@ HOLD_SLACK_MARGIN_rsc_qpp_gen_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_qpp_gen_pnr = 100
 HOLD_SLACK_MARGIN_rsc_out_packer_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_out_packer_pnr = 100
-HOLD_SLACK_MARGIN_rsc_encoder_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_encoder_pnr = 100
 HOLD_SLACK_MARGIN_rsc_ingress_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_ingress_pnr = 100
@@ -111,6 +110,16 @@ DIE_SIDE_rsc_encoder_pnr = 940
 # output packer's did, so it gets the output packer's density and layer settings.
 PLACE_DENSITY_rsc_encoder_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_encoder_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
+# Repaired to 0.1 ns, an interleaver macro address pin missed hold by 0.086 ns at the fast corner
+# after detailed routing, so the encoder gets 0.3 ns of hold margin.
+HOLD_SLACK_MARGIN_rsc_encoder_pnr = 0.3
+
+# The reliability update's stages take their inputs from the stages of other states, and two runs
+# at the default utilization and density were still in detailed routing after an hour. It gets a
+# sparser core and the output packer's layer settings.
+CORE_UTILIZATION_rsc_rtu_pnr = 25
+PLACE_DENSITY_rsc_rtu_pnr = 0.4
+GRT_LAYER_ADJUSTMENT_rsc_rtu_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 
 # At S = 2 the iteration controller's 12 macros stood in three columns with 40 um channels on a
 # 1,620 um die, where global routing ended with 8,225 overflows between the columns and along the
