@@ -1,9 +1,9 @@
 Decoding algorithm
 ==================
 
-This document defines the code, the encoder and the decoder of roller-sccc to the bit. The reference model and the RTL are
-both written from it, and a test compares them value by value, so every rounding, saturation and tie is stated here.
-Names in ``monospace`` are register fields or signals described in the Interface specification.
+The code, the encoder and the decoder of roller-sccc are defined here to the bit. The reference model and the RTL are
+both written from this definition, and a test compares them value by value, so every rounding, saturation and tie is
+given. Names in ``monospace`` are register fields or signals of the Interface specification.
 
 Conventions
 -----------
@@ -32,7 +32,7 @@ exchange depth T     --      32 steps
 Trellis definition
 ------------------
 
-Firmware loads each code as an edge table with ``2M`` rows, where ``M = 2^nu`` is the number of states and ``nu`` is 1
+You load each code as an edge table with ``2M`` rows, where ``M = 2^nu`` is the number of states and ``nu`` is 1
 to 4. Row ``e`` holds the start state ``qS``, the end state ``qE``, the input bit ``m`` and the code bits ``c``. For the
 outer code ``c[1]`` is the first code bit ``y0`` and ``c[0]`` the second code bit ``y1``. The inner code has one output
 bit, held in ``c[0]``, and ``c[1]`` must be 0. State 0 is the start state of both codes.
@@ -42,22 +42,22 @@ Renumbering
 
 The decoder is wired for the shift-register numbering, in which an edge from ``p`` into ``q`` always satisfies
 ``q = ((p << 1) | s) mod M`` and ``s = q & 1`` is the shifted-in bit. The table commit converts any table whose state graph
-has this shape into that numbering, so tables exported with the newest bit at the MSB, and transposed realisations, are
-accepted. The commit proceeds as follows.
+has this shape into that numbering, so you can load tables exported with the newest bit at the MSB, and transposed
+realisations. The commit takes these steps.
 
 1. The table is valid only if every state index is below ``M``, every state has exactly two outgoing and two incoming
    edges, the two edges leaving a state carry different ``m``, and an edge leads from state 0 to state 0.
 2. ``dist(q)`` is the length of the shortest path from ``q`` to state 0. A state that cannot reach state 0 in ``nu``
    steps makes the table invalid. The class of a state is ``cls(q) = 1`` when ``dist(q) = nu`` and 0 otherwise.
-3. New numbers are assigned from state 0 outwards: ``new(0) = 0``, and for an edge ``a -> b`` whose start already has a
-   number, ``new(b) = ((new(a) << 1) | cls(b)) mod M``.
+3. New numbers are assigned from state 0 outwards. State 0 gets ``new(0) = 0``, and for an edge ``a -> b`` whose start
+   already has a number, ``new(b) = ((new(a) << 1) | cls(b)) mod M``.
 4. The table is valid only if every state received a number, the numbers are a permutation of ``0 .. M-1``, and every edge
    satisfies ``new(qE) = ((new(qS) << 1) | cls(qE)) mod M``.
 
 In the new numbering, state ``q`` has the two predecessors ``p_j = (q >> 1) | (j << (nu - 1))`` for ``j = 0, 1``. The
 commit stores, for each ``q`` and ``j``, the input bit ``lab_m[q][j]`` and code bits ``lab_c[q][j]`` of the edge
 ``p_j -> q``, and ``tie_pred1[q]``, which is 1 when the edge from ``p_1`` has the lower row index in the original table.
-A code with fewer states than another of the same job keeps its own ``nu``; nothing is padded.
+A code with fewer states than the other code of the same job keeps its own ``nu`` and is not padded.
 
 The graph of every binary convolutional code in minimal form, feedforward or recursive, has this shape, so every code of
 the family is accepted. A table that fails a check is marked invalid, and a job that needs it completes with DESC_ERR.
@@ -92,9 +92,8 @@ long, so these steps hold a whole period of the outputs that follow. A non-minim
 ``(1 + D)/(1 + D^2)``, which is ``1/(1 + D)`` written with ``nu = 2``, therefore passes rule 3 and is decoded as a
 general code.
 
-An invalid class clears ``valid`` like any other failed check, and a job that needs the table completes with
-DESC_ERR. The class is a function of ``lab_m`` and ``lab_c``, so the packed ``rsc_pkg::trellis_t`` has no field for
-it. The outer table is not classified.
+An invalid class clears ``valid`` like any other failed check. The class is a function of ``lab_m`` and ``lab_c``, so
+the packed ``rsc_pkg::trellis_t`` has no field for it. The outer table is not classified.
 
 In a general code exactly one of the two edges leaving a state ``y`` has output 0. It is the zero-output edge of
 ``y``, with input ``zin(y) = par(b & y)`` and end state ``zstep(y) = ((y << 1) | par((a ^ b) & y)) mod M``. From a
@@ -110,7 +109,7 @@ Information block
 ~~~~~~~~~~~~~~~~~
 
 A block holds ``K`` information bits ``u[0] .. u[K-1]``. The first ``K - L`` are data bits read from memory (bit ``i`` is
-bit ``i mod 64`` of 64-bit word ``i div 64``). The last ``L`` are the CRC, where ``L`` is 16, 24 or 32, or 0 for a slot
+bit ``i mod 64`` of 64-bit word ``i div 64``). The last ``L`` are the CRC. ``L`` is 16, 24 or 32, or 0 for a slot
 without CRC.
 
 CRC
@@ -131,9 +130,9 @@ Outer code and tail
 
 The outer encoder starts in state 0 and takes ``K + 4`` steps. For step ``s < K`` it follows the edge leaving the current
 state whose input bit equals ``u[s]`` and emits that edge's ``y0 = c[1]`` and ``y1 = c[0]``. The last four steps are the
-tail: in the shift-register numbering each of them takes the edge with ``s = 0`` (the end state ``(q << 1) mod M``), so a
-code with ``nu`` memory cells is in state 0 after ``nu`` tail steps and stays there. The tail is always four steps,
-whatever ``nu``.
+tail. In the shift-register numbering every tail step takes the edge with ``s = 0`` (end state ``(q << 1) mod M``), so a
+code with ``nu`` memory cells is in state 0 after ``nu`` tail steps and stays there. The tail is four steps for every
+``nu``.
 
 Puncturing
 ~~~~~~~~~~
@@ -153,7 +152,7 @@ The interleaver is ``pi(i) = (f1 i + f2 i^2) mod N``. The inner encoder starts i
 at step ``i`` is ``x[i] = v[pi(i)]``, and it emits the output bit ``z[i] = c[0]`` of the edge it follows. The inner code is
 left open at the end.
 
-The inner table must be of the feedback or the general class of section Inner table classes. The class selects the
+The inner table must be of the feedback or the general class (section Inner table classes). The class selects the
 schedule of the first inner half (section Decode schedule).
 
 Frame
@@ -192,7 +191,8 @@ A branch cost is at most 62.
 Add, compare, select
 ~~~~~~~~~~~~~~~~~~~~
 
-Let ``pm[q]`` be the stored metrics before the step and ``mu = min over q < M of pm[q]``. States at and above ``M`` take no part in any step. For every state ``q``::
+Let ``pm[q]`` be the stored metrics before the step and ``mu = min over q < M of pm[q]``. States at and above ``M``
+take no part in any step. For every state ``q``::
 
     cand_j = min(pm[p_j] + g_j(q), 255)              for j = 0, 1
     win    = (cand_1 < cand_0) ? 1 : (cand_0 < cand_1) ? 0 : tie_pred1[q]
@@ -201,9 +201,9 @@ Let ``pm[q]`` be the stored metrics before the step and ``mu = min over q < M of
 
 On equal candidates the edge with the lower row index in the firmware's table wins. Because ``mu`` is the minimum of the
 metrics the step reads, it is computed beside the add and compare. After the first ``max(nu, 2)`` steps every stored
-metric lies in ``[0, 62 max(nu, 2)]``, which is at most 248, so the saturation at 255 no longer acts on a surviving
-candidate and the subtraction never changes a difference between two metrics. A losing candidate can still saturate, and
-``delta`` is then taken from the saturated value.
+metric lies in ``[0, 62 max(nu, 2)]``, which is at most 248. From then on the saturation at 255 never acts on a
+surviving candidate, and the subtraction never changes a difference between two metrics. A losing candidate can still
+saturate, and ``delta`` is then taken from the saturated value.
 
 At the first step of a window the metrics are initialised before the step is applied. A window with a known start state
 uses ``pm[0] = 0`` and ``pm[q] = 255`` for every other state. A window with an unknown start uses ``pm[q] = 0`` for all
@@ -213,10 +213,10 @@ Register exchange
 ~~~~~~~~~~~~~~~~~
 
 Every state ``q`` keeps ``T = 32`` stages of hard decisions for the input bit and both code bits (``hm``, ``hc1``,
-``hc0``) and ``T`` stages of reliabilities for up to two bits (``R1``, ``R0``). Stage 0 is the newest. The reliability
-bits are the input bit ``m`` for the inner code (held in ``R0``, ``R1`` unused) and ``y0``, ``y1`` for the outer code (in
-``R1`` and ``R0``). The contents of the exchange at the first step of a window are left undefined, because a stage that
-holds a step from before the window is never delivered and never feeds a stage that is.
+``hc0``) and ``T`` stages of reliabilities for up to two bits (``R1``, ``R0``). Stage 0 is the newest. For the inner code
+the reliability bit is the input bit ``m``, held in ``R0`` with ``R1`` unused. For the outer code the reliability bits
+are ``y0`` in ``R1`` and ``y1`` in ``R0``. The contents of the exchange at the first step of a window are left
+undefined, because a stage that holds a step from before the window is never delivered and never feeds a stage that is.
 
 The hard-decision bit that goes with a reliability bit is ``hm`` for the inner ``R0``, ``hc1`` for the outer ``R1`` and
 ``hc0`` for the outer ``R0``.
@@ -242,8 +242,8 @@ Output calculator
 ~~~~~~~~~~~~~~~~~
 
 After each step the engine reads stage ``T - 1`` of one state, which holds the decision for the step ``T - 1`` steps
-earlier. The state read is ``b``, the state with the smallest metric after the step, the lowest index winning among equal
-metrics. For each reliability bit, with ``u`` its hard decision, ``R`` its reliability and ``A`` the prior that the step
+earlier. The state read is ``b``, the state with the smallest metric after the step. Among equal metrics the lowest index
+wins. For each reliability bit, with ``u`` its hard decision, ``R`` its reliability and ``A`` the prior that the step
 had on that bit (``a`` or ``b`` above)::
 
     soft = (u == 0) ? R : -R
@@ -270,10 +270,10 @@ Decode schedule
 ---------------
 
 One iteration is an inner half followed by an outer half. Both halves use all ``S`` engines, and engine ``t`` owns
-segment ``t``. ``W = N / S``, and a job whose ``N`` is not a multiple of ``S`` is refused. Two extrinsic arrays keep the
-halves apart: the inner half reads ``E_o2i`` and writes ``E_i2o``, the outer half the reverse. Both are indexed by the
-punctured index ``n`` of ``v[n]``, which is offset ``n mod W`` of bank ``n div W``. In the first inner half of a job
-every prior is 0.
+segment ``t`` of length ``W = N / S``. A job whose ``N`` is not a multiple of ``S`` is refused. Two extrinsic arrays keep
+the halves apart. The inner half reads ``E_o2i`` and writes ``E_i2o``, and the outer half does the reverse. Both are
+indexed by the punctured index ``n`` of ``v[n]``, which is offset ``n mod W`` of bank ``n div W``. In the first inner
+half of a job every prior is 0.
 
 Every inner half of a feedback code, and every inner half after the first of a general code, follows section Inner
 half. The first inner half of a general code follows section First inner half of a general code instead.
@@ -339,18 +339,20 @@ loaded with the slot's start values, for the positions ``tW - 32``, when the hal
 next 32 clocks and then holds ``pi(tW)`` and ``delta(tW)`` until the pass. Counting the clock after the last owned write
 of the window phase as clock 0, the chain runs in clocks 0 to ``S``, the pass reads ``E_o2i`` in clocks ``S + 1`` to
 ``S + W`` and writes ``E_i2o`` three clocks after each read, and the half ends in clock ``S + W + 4``, which is clock
-2,061 on the large build and 8,202 on the small build at K = 8,192 and rate 1/2. The throughput targets of the
-Requirements must still absorb these clocks. Feedback codes have no pass and no chain.
+2,061 on the large build and 8,202 on the small build at K = 8,192 and rate 1/2. The specification's throughput
+targets must still absorb these clocks. Feedback codes have no pass and no chain.
 
-From iteration 2 on, the inner half of a general code is that of section Inner half: every window after the first
-starts 32 steps early from equal metrics, and the priors from the outer half break the tie between start states.
-The other candidate started every segment from the boundary state decided in the previous inner half, without
-warm-up. Both were run on the same 288 frames and noise per point, at K = 2,048 and rate 1/2 with the (7,5) outer code
-and the inner code (1 + D^2)/(1 + D + D^2) on the large build's schedule. The warm-up was run with
+From iteration 2 on, the inner half of a general code follows section Inner half. Every window after the first starts
+32 steps early from equal metrics, and the priors from the outer half break the tie between start states.
+
+The alternative would start every segment from the boundary state decided in the previous inner half, without warm-up.
+The table compares the two on the same 288 frames and noise per point, at K = 2,048 and rate 1/2 with the (7,5) outer
+code and the inner code (1 + D^2)/(1 + D + D^2) on the large build's schedule. It gives the bit errors in fixed and
+floating point, and those of the fixed-point whole-frame decode (S = 1) of the same frames. You reproduce the warm-up
+column with
 ``make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5 --max-bits 5.8e5 --workers 2"``
-and the boundary state with the same arguments, ``--later boundary`` in place of ``--whole-frame``. Each round of a
-point decodes 48 frames per worker, so ``--workers`` sets where a point stops. The table gives the bit errors in fixed
-and floating point, and those of the fixed-point whole-frame decode (S = 1) of the same frames.
+and the boundary-state column with the same arguments, ``--later boundary`` in place of ``--whole-frame``. Each round
+of a point decodes 48 frames per worker, so ``--workers`` sets where a point stops.
 
 ========  ======================  ======================  ===========
 Eb/N0     warm-up                 boundary state          whole frame
@@ -362,8 +364,8 @@ Eb/N0     warm-up                 boundary state          whole frame
 ========  ======================  ======================  ===========
 
 Neither is closer to the whole-frame decode, whose fixed-point error counts are 4 to 15 times lower (none at
-13.5 dB). The fixed-point errors of each point lie in 1 to 17 frames. The warm-up needs no state from the previous
-half, so it is kept.
+13.5 dB). The fixed-point errors of each point lie in 1 to 17 frames. The warm-up is used because it needs no state
+from the previous half.
 
 A rate-1 code whose numerator is not 1 has an inverse of infinite length. With every prior 0, an input bit after the
 first channel error depends on an unbounded number of channel bits, so the first inner half carries little
@@ -460,7 +462,7 @@ Floating-point mode
 -------------------
 
 The reference model also runs in floating point for the loss figure. It keeps the schedule, the windows, the tie rule
-and the exchange rules above, and changes only the arithmetic: channel values are the received samples scaled by the
-same quantiser gain but neither rounded nor clipped, and metrics, reliabilities, soft outputs and extrinsics are real
-numbers without saturation, rounding or clipping. The scale is applied as a real factor. The value 10^5 stands for the
-"infinite" start metric of a known start state and for the initial reliability.
+and the exchange rules above, and changes only the arithmetic. Channel values are the received samples scaled by the
+same quantiser gain but neither rounded nor clipped. Metrics, reliabilities, soft outputs and extrinsics are real
+numbers without saturation, rounding or clipping, and the scale is applied as a real factor. The value 10^5 stands for
+the "infinite" start metric of a known start state and for the initial reliability.
