@@ -27,7 +27,7 @@ A symbol pair goes through the following stages:
 6. ``rsc_sync_writer`` takes the LLR at the end of the delay line. By then the decision about every marker ahead of it
    has been made, so it knows where each frame starts and ends. It writes the frame, negated if the frame's marker was
    inverted, and queues the frame record.
-7. ``rsc_llr_store`` writes symbol ``i`` of a frame to bank ``i div W`` at offset ``i mod W`` of the open buffer.
+7. ``rsc_llr_store`` writes the symbol to the open frame buffer (section LLR store).
 
 Ingress
 -------
@@ -37,9 +37,9 @@ has ``tvalid`` high, so a pair is always taken together. A disabled channel's re
 
 The ready signals are low in any of these cases:
 
-* ``rst_n`` is low,
-* ``rx_enable`` or ``rx_slot_valid`` is low, or neither channel is enabled,
-* the ingress buffer holds two pairs because the synchronizer has stopped.
+* ``rst_n`` is low.
+* ``rx_enable`` or ``rx_slot_valid`` is low, or neither channel is enabled.
+* The ingress buffer holds two pairs because the synchronizer has stopped.
 
 The synchronizer stops while the store has no free buffer and no frame open, while the writer pads a short frame, and
 for one clock while it queues a loss record. In the first cycle after reset the ready signals depend only on these
@@ -72,8 +72,8 @@ the aligner acts once per frame after the later of the two windows:
 
 The new delay takes effect before the first symbol of the marker leaves the deskew line, so the marker and the frame
 behind it are combined from aligned channels. A polarity correction takes effect exactly at the first symbol of the
-marker, so the end of the previous frame keeps the polarity it was sent with. The frame in which a channel slipped is combined from misaligned
-symbols after the slip point and is normally lost to the decoder.
+marker, so the end of the previous frame keeps the polarity it was sent with. The frame in which a channel slipped is
+combined from misaligned symbols after the slip point and is normally lost to the decoder.
 
 After reset both channels start at the same delay with no correction, so the demodulators must deliver aligned symbols
 until the synchronizer locks.
@@ -249,7 +249,7 @@ Limits
 ------
 
 The channel windows for the next marker open about 100 positions before it, after the previous marker has been decided.
-This needs ``N`` of at least 66, which every legal slot meets. A channel skew beyond 16 symbols cannot be aligned.
+This needs ``N`` of at least 66, which every legal slot meets.
 
 Verification
 ------------
@@ -257,7 +257,7 @@ Verification
 The testbench in ``dv/rx`` drives both channels from streams made by ``dv/rx/gen_frames.py``. The script builds frames
 of a marker and random code bits, maps them to BPSK, adds noise and quantises with the reference model's channel
 functions, then applies the case's erasures, gaps, stalls, slips, inversions and missing markers. It computes the
-expected record sequence and the LLR contents of every frame from the rules in this section, independently of the RTL.
+expected record sequence and the LLR contents of every frame from the rules of this document, independently of the RTL.
 A consumer model reads every frame through the decoder port and compares it with the expected contents. The bound
 checkers ``rsc_ingress_chk``, ``rsc_frame_sync_chk`` and ``rsc_llr_store_chk`` check the stream rules, the pair
 buffer, the event queue and record queue limits, frame lengths, deskew limits and buffer ownership in every test.
@@ -286,11 +286,11 @@ Test                 Case
 
 A ``sync_slip`` trial passes when the frames before and after the damaged one are both received intact, the latter
 without the flywheel flag, and no loss is declared. The test fails below 99 %. Every trial runs at rate 1/2 with 6-bit
-symbols (``q_scale`` 8) and at the one Eb/N0 set by ``SLIP_EBN0_DB`` in ``dv/rx/gen_frames.py``, 2.02 dB, the point at
-which the fixed-point model's BER is 1e-4 (``make model``). No make variable changes it.
+symbols (``q_scale`` 8) at an Eb/N0 of 2.02 dB, the point at which the fixed-point model's BER is 1e-4 (``make model``).
+The value is set by ``SLIP_EBN0_DB`` in ``dv/rx/gen_frames.py``, and no make variable changes it.
 
-Each row below is a run of ``make test`` with the build and seeds given (``BUILD=small SEED=2`` and so on), the
-recovery row with ``TEST=sync_slip``.
+Each row of the results table is a run of ``make test`` with the build and seeds given (``BUILD=small SEED=2`` and so
+on). The recovery row adds ``TEST=sync_slip``.
 
 =======================================  ============================  ===========================
 Run                                      Seeds                         Result
