@@ -20,7 +20,7 @@ It needs Python 3 and NumPy only.
 
 ## Running
 
-Run every command from the `model` folder, or put it on `PYTHONPATH`.
+Run every command from the `model` folder, or put that folder on `PYTHONPATH`.
 
 ```
 python3 -m rsc_model.selftest                      # self-checks, ends with PASS or FAIL
@@ -34,12 +34,13 @@ python3 -m rsc_model.vectors frame --k 256 --frames 4 --out DIR
 
 `python3 -m rsc_model.vectors SUBCOMMAND --help` lists every option. Every command prints its progress.
 
-The curves decode K = 2,048 at rate 1/2 with the default codes, 8 iterations and the large build's schedule. Both
-decoders see the same data and noise. The run starts at 2.0 dB and moves in 0.05 dB steps until BER 1e-4 lies between
-two points for both decoders. Each point runs to at least 1,000,000 bits and 100 errors in each decoder, or stops at
-4,000,000 bits. The table, with frame error counts, and the interpolated Eb/N0 of each decoder at BER 1e-4 go to
-`curves.txt`. The run ends with PASS when the fixed-point loss is at most 0.1 dB. It takes about a quarter of an hour
-on eight cores. `--points`, `--bits` and `--workers` shorten it.
+The curves decode K = 2,048 at rate 1/2 with the default codes, 8 iterations and the large build's schedule. The
+fixed-point and floating-point decoders see the same data and noise. The run starts at 2.0 dB and moves in 0.05 dB steps
+until BER 1e-4 lies between two points for both decoders. Each point runs to at least 1,000,000 bits and 100 errors in
+each decoder, or stops at 4,000,000 bits. The table of points, with frame error counts, and the interpolated Eb/N0 of
+each decoder at BER 1e-4 are written to `curves.txt`. The run ends with PASS when the fixed-point loss is at most
+0.1 dB. It takes about a quarter of an hour on eight cores, and you can shorten it with `--points`, `--bits` and
+`--workers`.
 
 `--whole-frame` also decodes every batch in fixed point on one engine (`S = 1`) and reports the distance of the
 segment schedule from that whole-frame decode at BER 1e-4. For a general inner code, `--later boundary` replaces the
@@ -97,12 +98,12 @@ A packed trellis is the value of `rsc_pkg::trellis_t`, 116 bits as 29 hex digits
 | `expected.txt` | `step hm hc1 hc0 ext_a ext_b`, one line per delivered step, in delivery order |
 
 Each window is `steps` valid lines with `first` on its first line and `known` on every line of the window. With
-`--last 1` the final step carries `last` and is followed by 31 flush lines (`0 0 0 0 1 0 0`). With `--windows W`
-several windows follow each other, and `--bubbles P` puts an idle clock (`0 0 0 0 0 0 0`) before a step other than
-the first of a window with probability `P`. `step` counts valid lines from 0 over the whole file. In inner mode `ext_a` is the
-extrinsic of the input bit, `hc1` is 0 and `ext_b` is written as 0 and is not defined by the engine, so do not
-compare it. The profiles are `random` (uniform in -31 to 31), `maxmag` (plus or minus 31), `erasures` (all 0), `ties`
-(mostly 0 with some plus or minus 1, so equal candidates are frequent) and `codeword` (a noisy code sequence).
+`--last 1` the final step carries `last` and is followed by 31 flush lines (`0 0 0 0 1 0 0`). With `--windows W` several
+windows follow each other, and `--bubbles P` puts an idle clock (`0 0 0 0 0 0 0`) before a step other than the first of
+a window with probability `P`. `step` counts valid lines from 0 over the whole file. In inner mode `ext_a` is the
+extrinsic of the input bit and `hc1` is 0. `ext_b` is written as 0 and is not defined by the engine, so do not compare
+it. The profiles are `random` (uniform in -31 to 31), `maxmag` (plus or minus 31), `erasures` (all 0), `ties` (mostly 0
+with some plus or minus 1, so equal candidates are frequent) and `codeword` (a noisy code sequence).
 
 ### Full decode (`decode`)
 
@@ -156,9 +157,9 @@ code. Give a named code with `--code`, or rows with `--edges 0x..,0x..`, `--nu` 
 | `out_words_<f>.txt` | the DMA words of frame `f` (undamaged frames only) |
 
 The default marker is 0x73F6E89E5FB8DE48, whose aperiodic autocorrelation has no sidelobe above 7. Each stream starts
-with `gap` noise symbols, carries every frame as the marker (bit 63 first) and its `N` symbols
-back to back, and ends with `tail` noise symbols. `start_a` and `start_b` give the index of each frame's first marker
-symbol in its own stream. Every channel has its own noise at its own Eb/N0 (rate `(K - L)/N`). The options are:
+with `gap` noise symbols, carries every frame as the marker (bit 63 first) and its `N` symbols back to back, and ends
+with `tail` noise symbols. `start_a` and `start_b` give the index of each frame's first marker symbol in its own stream.
+Every channel has its own noise at its own Eb/N0 (rate `(K - L)/N`). The options are:
 
 | Option | Effect |
 |---|---|
@@ -166,7 +167,7 @@ symbol in its own stream. Every channel has its own noise at its own Eb/N0 (rate
 | `--slip-a`, `--slip-b` | `frame:offset` pairs. The channel gains (`offset > 0`) or loses symbols half-way through the data of the frame before, which is marked damaged, so the marker of `frame` arrives `offset` symbols late or early |
 | `--erase-a`, `--erase-b` | a probability per symbol, or `burst:first:length` in stream positions, for the erased flag |
 | `--en-a`, `--en-b`, `--weight-a`, `--weight-b` | receive path settings used for the expected LLRs |
-| `--sym-min` | -31 (default) or -32, the lowest symbol value generated. The default avoids -32 because the Interface specification does not yet say how its polarity correction saturates |
+| `--sym-min` | -31 (default) or -32, the lowest symbol value generated. The default avoids -32 because the Interface specification does not say how its polarity correction saturates |
 
 The expected LLRs combine the two channels aligned and polarity-corrected, with the weights and erased flags of the
 receive path. A damaged frame has `-1` in its result columns and no expected decode. The frame after it must decode
@@ -181,7 +182,7 @@ the arithmetic free of infinities.
 
 ## Test generation commands
 
-`vectors.sh` in this folder runs the writer from any directory. It also accepts all its arguments joined by commas in
-one word, for command fields that allow no spaces, for example
+`vectors.sh` in this folder runs the writer from any directory. For command fields that allow no spaces, it also
+accepts all its arguments joined by commas in one word, for example
 `model/vectors.sh siso,--mode=inner,--nu=1,--seed={SEED},--out={OUT}`. Write option lists with `+` in that form
 (`--stop=crc+stable`).
