@@ -40,7 +40,8 @@ Testbench          What it covers
                    clocks after the last beat of its descriptor
 =================  ==============================================================================================
 
-Tests are listed per unit in ``dv/tests/*.list`` and run with ``make test BUILD=large|small [TEST=name] [SEED=n]``.
+Tests are listed per unit in ``dv/tests/*.list``, and you run them with
+``make test BUILD=large|small [TEST=name] [SEED=n]``.
 
 Random initial state
 --------------------
@@ -142,13 +143,13 @@ by hierarchical reference. It is never a port or a register of the product.
 =====================  ===================================================================  ==========================
 Memory                 Instance under ``rsc_top``                                           Word
 =====================  ===================================================================  ==========================
-frame buffers          ``u_llr_store.g_buf[x].g_bank[t].u_ram``                              one 6-bit LLR
-``E_o2i``              ``u_decoder.u_e_o2i.g_bank[t].u_ram``                                 two LLRs, offsets 2w and
+frame buffers          ``u_llr_store.g_buf[x].g_bank[t].u_ram``                             one 6-bit LLR
+``E_o2i``              ``u_decoder.u_e_o2i.g_bank[t].u_ram``                                two LLRs, offsets 2w and
                                                                                             2w + 1, one parity bit each
-``E_i2o``              ``u_decoder.u_e_i2o.g_bank[t].u_ram``                                 as ``E_o2i``
-decisions              ``u_decoder.u_dec_mem.g_buffer[x].g_bank[t].u_ram``                   64 decisions, iteration i
+``E_i2o``              ``u_decoder.u_e_i2o.g_bank[t].u_ram``                                as ``E_o2i``
+decisions              ``u_decoder.u_dec_mem.g_buffer[x].g_bank[t].u_ram``                  64 decisions, iteration i
                                                                                             uses buffer i mod 2
-encoder interleaver    ``u_encoder.u_ilv_ram``                                               8 kept bits
+encoder interleaver    ``u_encoder.u_ilv_ram``                                              8 kept bits
 =====================  ===================================================================  ==========================
 
 A flipped bit in a word that the job later reads makes the job complete with PARITY, and in ``E_o2i`` and ``E_i2o`` the
@@ -191,11 +192,10 @@ registered time limit.
 
 ``make coverage`` merges the data of every test registered for a build with ``verilator_coverage`` and reports two
 figures per build for the files under ``rtl/``. The line figure is the share of source lines whose counters were hit.
-The branch figure is the share of counters (blocks and arms) that were hit, a counter being hit when any testbench or
-parameter set hit it. The target is 90 % for each. ``make coverage`` also lists the hit count of every cover point. It
-fails when a registered test left no data (a listed known failure is left out with a note),
-when a figure of a build is below 90 %, when an exclusion no longer matches
-its source line, and when a cover point is unhit or not listed. The merged data, an lcov file and the annotated sources
+The branch figure is the share of counters (blocks and arms) that were hit. A counter counts as hit when any testbench
+or parameter set hit it. The target is 90 % for each. ``make coverage`` also lists the hit count of every cover point.
+It fails when a registered test left no data (a listed known failure is left out with a note), when a figure of a build
+is below 90 %, when an exclusion no longer matches its source line, and when a cover point is unhit or not listed. The merged data, an lcov file and the annotated sources
 are placed in ``coverage/<build>/`` under ``OUT`` (``build/`` by default).
 
 Toggle coverage is not collected. Testbenches, checkers and cover modules are not counted.
