@@ -12,9 +12,8 @@ An LLR is a two's complement integer. A positive value favours bit 0, a negative
 information (an erasure). The hard decision of an LLR ``L`` is 1 when ``L < 0`` and 0 otherwise. Modulation maps bit 0 to
 +1 and bit 1 to -1.
 
-Channel LLRs and extrinsic values are 6 bits wide and always clipped to the range -31 to +31, so -32 never appears
-inside the decoder. Reliabilities are 6-bit unsigned values that saturate at 63. Path metrics are 8-bit unsigned values.
-
+The widths and ranges of the decoder's quantities are given in the table below. Channel LLRs and extrinsic values are
+clipped to their range, so -32 never appears inside the decoder. Reliabilities saturate, and path metrics are unsigned.
 In the formulas, ``clip(x, a, b)`` limits ``x`` to ``[a, b]``, ``>>>`` is an arithmetic (flooring) right shift, and
 ``sat63(x)`` is ``min(x, 63)``.
 
