@@ -195,8 +195,9 @@ figures per build for the files under ``rtl/``. The line figure is the share of 
 The branch figure is the share of counters (blocks and arms) that were hit. A counter counts as hit when any testbench
 or parameter set hit it. The target is 90 % for each. ``make coverage`` also lists the hit count of every cover point.
 It fails when a registered test left no data (a listed known failure is left out with a note), when a figure of a build
-is below 90 %, when an exclusion no longer matches its source line, and when a cover point is unhit or not listed. The merged data, an lcov file and the annotated sources
-are placed in ``coverage/<build>/`` under ``OUT`` (``build/`` by default).
+is below 90 %, when an exclusion no longer matches its source line, and when a cover point is unhit or not listed. The
+merged data, an lcov file and the annotated sources are placed in ``coverage/<build>/`` under ``OUT`` (``build/`` by
+default).
 
 Toggle coverage is not collected. Testbenches, checkers and cover modules are not counted.
 
