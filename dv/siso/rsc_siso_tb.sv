@@ -77,7 +77,6 @@ module rsc_siso_tb
   int nu_max = NU_MAX;
   bit do_reset = 1'b0;
   bit smoke = 1'b0;
-  bit compare_ext_b = 1'b1;
   line_t lines[$];
   result_t expected[$];
   int received = 0;
@@ -105,9 +104,6 @@ module rsc_siso_tb
         end
       end else begin
         want = expected.pop_front();
-        if (!compare_ext_b) begin
-          got.ext_b = want.ext_b;
-        end
         if (got.step != want.step || got.hm != want.hm || got.hc1 != want.hc1 ||
             got.hc0 != want.hc0 || got.ext_a != want.ext_a || got.ext_b != want.ext_b) begin
           mismatches++;
@@ -219,7 +215,6 @@ module rsc_siso_tb
     text = cfg_value({dir, "/cfg.txt"}, "trellis");
     void'($sscanf(text, "0x%h", trellis));
     siso.trellis  = trellis;
-    compare_ext_b = siso.mode == MODE_OUTER;
     $display("vectors: %s code %s nu %0d rule %s scale %0d profile %s", cfg_value({dir, "/cfg.txt"
                                                                                   }, "mode"),
              cfg_value({dir, "/cfg.txt"}, "code"), trellis.nu, cfg_value({dir, "/cfg.txt"}, "rule"

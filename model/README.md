@@ -101,8 +101,8 @@ Each window is `steps` valid lines with `first` on its first line and `known` on
 `--last 1` the final step carries `last` and is followed by 31 flush lines (`0 0 0 0 1 0 0`). With `--windows W` several
 windows follow each other, and `--bubbles P` puts an idle clock (`0 0 0 0 0 0 0`) before a step other than the first of
 a window with probability `P`. `step` counts valid lines from 0 over the whole file. In inner mode `ext_a` is the
-extrinsic of the input bit and `hc1` is 0. `ext_b` is written as 0 and is not defined by the engine, so do not compare
-it. The profiles are `random` (uniform in -31 to 31), `maxmag` (plus or minus 31), `erasures` (all 0), `ties` (mostly 0
+extrinsic of the input bit and `hc1` is 0. `ext_b` is 0 (Decoding algorithm, section
+Output calculator). The profiles are `random` (uniform in -31 to 31), `maxmag` (plus or minus 31), `erasures` (all 0), `ties` (mostly 0
 with some plus or minus 1, so equal candidates are frequent) and `codeword` (a noisy code sequence).
 
 ### Full decode (`decode`)
@@ -167,7 +167,7 @@ Every channel has its own noise at its own Eb/N0 (rate `(K - L)/N`). The options
 | `--slip-a`, `--slip-b` | `frame:offset` pairs. The channel gains (`offset > 0`) or loses symbols half-way through the data of the frame before, which is marked damaged, so the marker of `frame` arrives `offset` symbols late or early |
 | `--erase-a`, `--erase-b` | a probability per symbol, or `burst:first:length` in stream positions, for the erased flag |
 | `--en-a`, `--en-b`, `--weight-a`, `--weight-b` | receive path settings used for the expected LLRs |
-| `--sym-min` | -31 (default) or -32, the lowest symbol value generated. The default avoids -32 because the Interface specification does not say how its polarity correction saturates |
+| `--sym-min` | -31 (default) or -32, the lowest symbol value generated. Polarity correction turns -32 into +32 (Receive path, section Combining) |
 
 The expected LLRs combine the two channels aligned and polarity-corrected, with the weights and erased flags of the
 receive path. A damaged frame has `-1` in its result columns and no expected decode. The frame after it must decode
