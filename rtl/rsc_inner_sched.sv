@@ -182,83 +182,62 @@ module rsc_inner_sched
   end
 
   // Hold step flags for the read latency
-  logic [S-1:0] s1_valid;
-  logic [S-1:0] s1_first;
-  logic [S-1:0] s1_known;
-  logic [S-1:0] s1_last;
-  logic s1_owned;
-  logic s1_final;
-  logic s1_zero_prior;
-  logic [LANE_W-1:0] s1_shift;
-  logic [S-1:0][LANE_W-1:0] s1_bank;
-  logic [W_W-1:0] s1_qpp_offset;
-  logic [W_W-1:0] s1_offset;
-  logic [S-1:0] s1_o2i_req;
+  typedef struct packed {
+    logic [S-1:0]             valid;
+    logic [S-1:0]             o2i_req;
+    logic [S-1:0]             first;
+    logic [S-1:0]             known;
+    logic [S-1:0]             last;
+    logic                     owned;
+    logic                     final_step;
+    logic                     zero_prior;
+    logic [LANE_W-1:0]        shift;
+    logic [S-1:0][LANE_W-1:0] bank;
+    logic [W_W-1:0]           qpp_offset;
+    logic [W_W-1:0]           offset;
+  } read_stage_t;
+
+  read_stage_t issued;
+  read_stage_t [1:0] stage;
   logic s1_llr_req;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid   <= '0;
-      s1_o2i_req <= '0;
-      s1_llr_req <= 1'b0;
-    end else begin
-      s1_valid   <= kill ? '0 : lane_valid;
-      s1_o2i_req <= kill ? '0 : o2i_req;
-      s1_llr_req <= run && !kill;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s1_first      <= lane_valid & ~started;
-    s1_known      <= lane_valid & ~started & lane_first_pos;
-    s1_last       <= lane_valid & lane_end_pos;
-    s1_owned      <= owned;
-    s1_final      <= final_pos;
-    s1_zero_prior <= first_iter;
-    s1_shift      <= LANE_W'(shift);
-    s1_bank       <= qpp_bank;
-    s1_qpp_offset <= qpp_offset;
-    s1_offset     <= offset;
-  end
-
-  // Wait the second clock, in which the stores register their read data
-  logic [S-1:0] s2_valid;
-  logic [S-1:0] s2_first;
-  logic [S-1:0] s2_known;
-  logic [S-1:0] s2_last;
-  logic s2_owned;
-  logic s2_final;
-  logic s2_zero_prior;
-  logic [LANE_W-1:0] s2_shift;
-  logic [S-1:0][LANE_W-1:0] s2_bank;
-  logic [W_W-1:0] s2_qpp_offset;
-  logic [W_W-1:0] s2_offset;
-  logic [S-1:0] s2_o2i_req;
   logic s2_llr_req;
 
+  assign issued = '{
+          valid: lane_valid,
+          o2i_req: o2i_req,
+          first: lane_valid & ~started,
+          known: lane_valid & ~started & lane_first_pos,
+          last: lane_valid & lane_end_pos,
+          owned: owned,
+          final_step: final_pos,
+          zero_prior: first_iter,
+          shift: LANE_W'(shift),
+          bank: qpp_bank,
+          qpp_offset: qpp_offset,
+          offset: offset
+      };
+
+  // Shift the stages, the second waits while the stores register their read data
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid   <= '0;
-      s2_o2i_req <= '0;
-      s2_llr_req <= 1'b0;
-    end else begin
-      s2_valid   <= kill ? '0 : s1_valid;
-      s2_o2i_req <= kill ? '0 : s1_o2i_req;
-      s2_llr_req <= s1_llr_req && !kill;
+    stage <= {stage[0], issued};
+    // Clear only the flags, the data fields need no reset
+    if (!rst_n || kill) begin
+      for (int i = 0; i < 2; i++) begin
+        stage[i].valid   <= '0;
+        stage[i].o2i_req <= '0;
+      end
     end
   end
 
+  // Follow the channel reads for their parity check
   always_ff @(posedge clk) begin
-    s2_first      <= s1_first;
-    s2_known      <= s1_known;
-    s2_last       <= s1_last;
-    s2_owned      <= s1_owned;
-    s2_final      <= s1_final;
-    s2_zero_prior <= s1_zero_prior;
-    s2_shift      <= s1_shift;
-    s2_bank       <= s1_bank;
-    s2_qpp_offset <= s1_qpp_offset;
-    s2_offset     <= s1_offset;
+    if (!rst_n) begin
+      s1_llr_req <= 1'b0;
+      s2_llr_req <= 1'b0;
+    end else begin
+      s1_llr_req <= run && !kill;
+      s2_llr_req <= s1_llr_req && !kill;
+    end
   end
 
   // Route channel values by segment and priors through the crossbar
@@ -268,7 +247,7 @@ module rsc_inner_sched
   always_comb begin
     for (int t = 0; t < S; t++) begin
       logic [LANE_W-1:0] source;
-      source       = LANE_W'(t) + s2_shift;
+      source       = LANE_W'(t) + stage[1].shift;
       lane_chan[t] = llr_data[source];
     end
   end
@@ -276,9 +255,9 @@ module rsc_inner_sched
   rsc_prior_xbar #(
       .S(S)
   ) u_xbar (
-      .zero (s2_zero_prior),
-      .lane (s2_qpp_offset[0]),
-      .bank (s2_bank),
+      .zero (stage[1].zero_prior),
+      .lane (stage[1].qpp_offset[0]),
+      .bank (stage[1].bank),
       .rdata(o2i_rdata),
       .prior(lane_prior)
   );
@@ -291,7 +270,7 @@ module rsc_inner_sched
       step_valid <= '0;
       flush_left <= '0;
     end else begin
-      step_valid <= kill ? '0 : s2_valid;
+      step_valid <= kill ? '0 : stage[1].valid;
       for (int t = 0; t < S; t++) begin
         if (kill) begin
           flush_left[t] <= '0;
@@ -312,18 +291,18 @@ module rsc_inner_sched
   end
 
   always_ff @(posedge clk) begin
-    step_first <= s2_first;
-    step_known <= s2_known;
-    step_last  <= s2_last;
+    step_first <= stage[1].first;
+    step_known <= stage[1].known;
+    step_last  <= stage[1].last;
     for (int t = 0; t < S; t++) begin
       inner_tag_t tag;
       tag            = '0;
       tag.half_id    = half_id;
-      tag.owned      = s2_owned;
-      tag.final_step = s2_final;
+      tag.owned      = stage[1].owned;
+      tag.final_step = stage[1].final_step;
       tag.chan_hard  = lane_chan[t][LLR_W-1];
-      tag.bank       = known_starts ? BANK_W'(t) : BANK_W'(s2_bank[t]);
-      tag.offset     = known_starts ? EXT_OFF_W'(s2_offset) : EXT_OFF_W'(s2_qpp_offset);
+      tag.bank       = known_starts ? BANK_W'(t) : BANK_W'(stage[1].bank[t]);
+      tag.offset     = known_starts ? EXT_OFF_W'(stage[1].offset) : EXT_OFF_W'(stage[1].qpp_offset);
       step_a[t]   <= lane_prior[t];
       step_b[t]   <= lane_chan[t];
       step_tag[t] <= tag;
@@ -337,7 +316,7 @@ module rsc_inner_sched
   always_comb begin
     for (int b = 0; b < S; b++) begin
       llr_bad[b] = s2_llr_req && llr_parity_err[b];
-      o2i_bad[b] = s2_o2i_req[b] && o2i_parity_err[b][s2_qpp_offset[0]];
+      o2i_bad[b] = stage[1].o2i_req[b] && o2i_parity_err[b][stage[1].qpp_offset[0]];
     end
   end
 
@@ -355,13 +334,13 @@ module rsc_inner_sched
     for (int b = S - 1; b >= 0; b--) begin
       if (o2i_bad[b]) begin
         parity_mem  <= MEM_EXT_O2I;
-        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s2_qpp_offset >> 1);
+        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(stage[1].qpp_offset >> 1);
       end
     end
     for (int b = S - 1; b >= 0; b--) begin
       if (llr_bad[b]) begin
         parity_mem  <= MEM_FRAME;
-        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s2_offset);
+        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(stage[1].offset);
       end
     end
   end

@@ -117,84 +117,61 @@ module rsc_outer_reader
   end
 
   // Hold the word layout for the read latency
-  logic [S-1:0][1:0] s1_count;
-  logic [S-1:0] s1_req;
-  logic s1_busy;
-  logic s1_odd;
-  logic s1_owned;
-  logic s1_final0;
-  logic s1_final1;
-  logic [LANE_W-1:0] s1_shift;
-  logic [W_W-1:0] s1_offset;
+  typedef struct packed {
+    logic [S-1:0][1:0] count;
+    logic [S-1:0]      req;
+    logic              busy;
+    logic              odd;
+    logic              owned;
+    logic              final0;
+    logic              final1;
+    logic [LANE_W-1:0] shift;
+    logic [W_W-1:0]    offset;
+  } read_stage_t;
 
+  read_stage_t issued;
+  read_stage_t [1:0] stage;
+
+  assign issued = '{
+          count: reserve,
+          req: i2o_req,
+          busy: issue,
+          odd: offset[0],
+          owned: shift == '0,
+          final0: shift == '0 && offset == w - 1'b1,
+          final1: shift == '0 && count == 2'd2 && offset + 1'b1 == w - 1'b1,
+          shift: LANE_W'(shift),
+          offset: offset
+      };
+
+  // Shift the stages, the second waits while the array registers its read data
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_count <= '0;
-      s1_req   <= '0;
-      s1_busy  <= 1'b0;
-    end else begin
-      s1_count <= kill ? '0 : reserve;
-      s1_req   <= kill ? '0 : i2o_req;
-      s1_busy  <= issue;
+    stage <= {stage[0], issued};
+    // Clear only the flags, the data fields need no reset
+    if (!rst_n || kill) begin
+      for (int i = 0; i < 2; i++) begin
+        stage[i].count <= '0;
+        stage[i].req   <= '0;
+        stage[i].busy  <= 1'b0;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    s1_odd    <= offset[0];
-    s1_owned  <= shift == '0;
-    s1_final0 <= shift == '0 && offset == w - 1'b1;
-    s1_final1 <= shift == '0 && count == 2'd2 && offset + 1'b1 == w - 1'b1;
-    s1_shift  <= LANE_W'(shift);
-    s1_offset <= offset;
-  end
-
-  // Wait the second clock, in which the array registers its read data
-  logic [S-1:0][1:0] s2_count;
-  logic [S-1:0] s2_req;
-  logic s2_busy;
-  logic s2_odd;
-  logic s2_owned;
-  logic s2_final0;
-  logic s2_final1;
-  logic [LANE_W-1:0] s2_shift;
-  logic [W_W-1:0] s2_offset;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_count <= '0;
-      s2_req   <= '0;
-      s2_busy  <= 1'b0;
-    end else begin
-      s2_count <= kill ? '0 : s1_count;
-      s2_req   <= kill ? '0 : s1_req;
-      s2_busy  <= s1_busy && !kill;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s2_odd    <= s1_odd;
-    s2_owned  <= s1_owned;
-    s2_final0 <= s1_final0;
-    s2_final1 <= s1_final1;
-    s2_shift  <= s1_shift;
-    s2_offset <= s1_offset;
-  end
-
-  assign data_done   = !run && !s1_busy && !s2_busy;
+  assign data_done   = !run && !stage[0].busy && !stage[1].busy;
 
   // Hand each lane its values
-  assign push_count  = s2_count;
-  assign push_owned  = s2_owned;
-  assign push_final0 = s2_final0;
-  assign push_final1 = s2_final1;
+  assign push_count  = stage[1].count;
+  assign push_owned  = stage[1].owned;
+  assign push_final0 = stage[1].final0;
+  assign push_final1 = stage[1].final1;
 
   always_comb begin
     for (int t = 0; t < S; t++) begin
       logic [LANE_W-1:0] source;
       logic [EXT_PAIR_W-1:0] pair;
-      source         = LANE_W'(t) + s2_shift;
+      source         = LANE_W'(t) + stage[1].shift;
       pair           = i2o_rdata[source];
-      push_value0[t] = s2_odd ? pair[EXT_PAIR_W-1-:LLR_W] : pair[LLR_W-1:0];
+      push_value0[t] = stage[1].odd ? pair[EXT_PAIR_W-1-:LLR_W] : pair[LLR_W-1:0];
       push_value1[t] = pair[EXT_PAIR_W-1-:LLR_W];
     end
   end
@@ -208,13 +185,13 @@ module rsc_outer_reader
   always_comb begin
     used_count = '0;
     for (int t = 0; t < S; t++) begin
-      used_count = used_count | s2_count[t];
+      used_count = used_count | stage[1].count[t];
     end
-    use_low  = !s2_odd;
-    use_high = s2_odd || used_count == 2'd2;
+    use_low  = !stage[1].odd;
+    use_high = stage[1].odd || used_count == 2'd2;
     for (int b = 0; b < S; b++) begin
-      bad[b] = s2_req[b] && ((use_low && i2o_parity_err[b][0]) ||
-                             (use_high && i2o_parity_err[b][1]));
+      bad[b] = stage[1].req[b] && ((use_low && i2o_parity_err[b][0]) ||
+                                   (use_high && i2o_parity_err[b][1]));
     end
   end
 
@@ -232,7 +209,7 @@ module rsc_outer_reader
     parity_addr <= '0;
     for (int b = S - 1; b >= 0; b--) begin
       if (bad[b]) begin
-        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(s2_offset >> 1);
+        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(stage[1].offset >> 1);
       end
     end
   end
