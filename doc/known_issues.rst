@@ -136,10 +136,6 @@ Implementation and sign-off
    * - The output packer passes only with its third run's settings.
      - Its first two runs, at a placement density of 0.6, did not finish detailed routing. The third, at 0.4 and with
        more of Metal2 and Metal3 left free in global routing, passes (README, section Layout).
-   * - The inner scheduler and the outer reader write out their two read-latency stages twice.
-     - Each carries its step flags through a first and a second register stage, added when the memories began to
-       register their read data, as two blocks of the same form. One packed stage type with a two-entry array would
-       say it once. The stages were left as they are to keep this tree's test results.
    * - The mutant table holds 17 faults in control logic and 13 in other logic.
      - Rows m016 and m030 were in other logic and left the table when their lines were gone. A draw of a single row
        takes it from control logic, so their replacements m031 and m032 put control logic two faults above half.
