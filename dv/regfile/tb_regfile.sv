@@ -1520,6 +1520,505 @@ module tb_regfile #(
   endtask
 
 
+  // Concurrent requests
+
+  // Edges are numbered by the value of cycle before the edge. An input set at the falling edge where cycle is n is
+  // sampled at edge n, and a read whose setup is sampled at edge n returns the state left by edge n - 1.
+  typedef enum int {
+    MEET_FRAMES,
+    MEET_ITERATIONS,
+    MEET_IRQ,
+    MEET_ERR_LEVEL,
+    MEET_ERR_FULL,
+    MEET_ERR_DROPPED
+  } meet_kind_e;
+
+  localparam int unsigned MEET_SEARCH = 8;
+  localparam longint unsigned MEET_LEAD = 3;
+
+  // Track the slot commit and the outer table change seen on the configuration port
+  logic [GEN_W-1:0] watch_generation;
+  int unsigned slot_ends;
+  longint unsigned slot_end_edge;
+  trellis_t watch_outer;
+  int unsigned outer_changes;
+  longint unsigned outer_change_edge;
+
+  always @(posedge clk) begin
+    watch_generation <= cfg_if.slot_der.generation;
+    watch_outer <= cfg_if.trellis_outer;
+    if (rst_n && cfg_if.slot_der.generation != watch_generation) begin
+      slot_ends <= slot_ends + 1;
+      slot_end_edge <= cycle - 1;
+    end
+    if (rst_n && cfg_if.trellis_outer != watch_outer) begin
+      outer_changes <= outer_changes + 1;
+      outer_change_edge <= cycle - 1;
+    end
+  end
+
+  task automatic wait_negedge(longint unsigned edge_number, string what);
+    @(negedge clk);
+    while (cycle < edge_number) @(negedge clk);
+    check(cycle == edge_number, $sformatf("%s: due at edge %0d, reached at edge %0d", what, edge_number, cycle));
+  endtask
+
+  // APB transfer whose setup is sampled at a given edge, the write applied at the next one
+  task automatic apb_at(input bit write, input logic [11:0] address, input logic [31:0] data,
+                        input longint unsigned setup_edge, output logic [31:0] rdata, output bit slverr);
+    wait_negedge(setup_edge, $sformatf("APB setup at 0x%03h", address));
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = address;
+    apb_pwdata = data;
+    apb_pstrb = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(posedge clk);
+    check(apb_pready === 1'b1, $sformatf("pready high in the access phase at 0x%03h", address));
+    rdata  = apb_prdata;
+    slverr = apb_pslverr;
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+  endtask
+
+  task automatic error_entry_at(int number, longint unsigned edge_number);
+    wait_negedge(edge_number, "error entry");
+    job_if.err_valid = 1'b1;
+    job_if.err_source = 4'(ERR_SRC_PARITY);
+    job_if.err_code = 8'(number);
+    job_if.err_sq_index = 16'(100 + number);
+    job_if.err_tag = 32'hA000_0000 + 32'(number);
+    job_if.err_addr = 64'h1_0000_0000 + 64'(number * 8);
+    @(negedge clk);
+    job_if.err_valid = 1'b0;
+  endtask
+
+  // Drive one event of a kind, sampled at the given edge
+  task automatic meet_event(meet_kind_e kind, longint unsigned edge_number);
+    case (kind)
+      MEET_FRAMES: begin
+        wait_negedge(edge_number, "frame event");
+        rx_if.ev_frame = 1'b1;
+        @(negedge clk);
+        rx_if.ev_frame = 1'b0;
+      end
+      MEET_ITERATIONS, MEET_IRQ: begin
+        wait_negedge(edge_number, "completion event");
+        job_if.cpl_event  = 1'b1;
+        job_if.cpl_status = ST_OK;
+        job_if.cpl_iters  = ITER_W'(5);
+        @(negedge clk);
+        job_if.cpl_event = 1'b0;
+      end
+      MEET_ERR_LEVEL: error_entry_at(2, edge_number);
+      MEET_ERR_FULL: error_entry_at(5, edge_number);
+      default: error_entry_at(7, edge_number);
+    endcase
+  endtask
+
+  task automatic empty_log();
+    logic [31:0] count;
+    for (int i = 0; i < 8; i++) begin
+      apb_read(REG_ERR_COUNT, count);
+      if (count[2:0] == 0) break;
+      apb_write(REG_ERR_POP, 32'h1);
+    end
+    apb_write(REG_ERR_POP, 32'h2);
+  endtask
+
+  // Bring a kind to its state before the event
+  task automatic meet_prepare(meet_kind_e kind);
+    case (kind)
+      MEET_FRAMES: begin
+        apb_write(REG_STAT_FRAMES, 32'h0);
+        repeat (3) rx_event(0);
+      end
+      MEET_ITERATIONS: begin
+        apb_write(REG_STAT_ITERATIONS, 32'h0);
+        completion(ST_OK, 2);
+      end
+      MEET_IRQ: begin
+        apb_write(REG_IRQ_ENABLE, 32'h1);
+        apb_write(REG_IRQ_STATUS, 32'h1F);
+      end
+      MEET_ERR_LEVEL: begin
+        empty_log();
+        error_report(4'(ERR_SRC_PARITY), 1);
+      end
+      MEET_ERR_FULL: begin
+        empty_log();
+        for (int i = 1; i <= 4; i++) error_report(4'(ERR_SRC_PARITY), i);
+      end
+      default: begin
+        empty_log();
+        for (int i = 1; i <= 6; i++) error_report(4'(ERR_SRC_PARITY), i);
+      end
+    endcase
+    tick(4);
+  endtask
+
+  function automatic logic [11:0] meet_address(meet_kind_e kind);
+    case (kind)
+      MEET_FRAMES: return REG_STAT_FRAMES;
+      MEET_ITERATIONS: return REG_STAT_ITERATIONS;
+      MEET_IRQ: return REG_IRQ_STATUS;
+      MEET_ERR_LEVEL, MEET_ERR_FULL: return REG_ERR_COUNT;
+      default: return REG_ERR_COUNT;
+    endcase
+  endfunction
+
+  // Keep the part of the register that the event changes
+  function automatic logic [31:0] meet_field(meet_kind_e kind, logic [31:0] data);
+    case (kind)
+      MEET_IRQ: return data & 32'h1;
+      MEET_ERR_LEVEL: return data & 32'h7;
+      MEET_ERR_FULL, MEET_ERR_DROPPED: return data >> 16;
+      default: return data;
+    endcase
+  endfunction
+
+  // Find the edge at which the event shows in its register, by reads at every setup edge after the event
+  task automatic meet_visible(meet_kind_e kind, string label, output longint visible_offset);
+    logic [31:0] old_value;
+    logic [31:0] data;
+    bit slverr;
+    longint unsigned event_edge;
+    visible_offset = 0;
+    for (int d = 0; d <= MEET_SEARCH; d++) begin
+      meet_prepare(kind);
+      apb_read(meet_address(kind), old_value);
+      event_edge = cycle + 2 * MEET_LEAD;
+      fork
+        meet_event(kind, event_edge);
+        apb_at(1'b0, meet_address(kind), 32'h0, event_edge + longint'(d), data, slverr);
+      join
+      tick(4);
+      if (meet_field(kind, data) != meet_field(kind, old_value)) begin
+        visible_offset = longint'(d) - 1;
+        $display("concurrent: %s shows in reads whose setup is %0d edges after the event", label, d);
+        return;
+      end
+    end
+    check(1'b0, $sformatf("%s: event never seen in %0d reads", label, MEET_SEARCH + 1));
+  endtask
+
+  // Data of the write that meets the event
+  function automatic logic [31:0] meet_write_data(meet_kind_e kind);
+    case (kind)
+      MEET_FRAMES, MEET_ITERATIONS: return 32'h0;
+      MEET_IRQ: return 32'h1;
+      MEET_ERR_DROPPED: return 32'h2;
+      default: return 32'h1;
+    endcase
+  endfunction
+
+  // Check the register after a write applied at offset -1, 0 or 1 from the edge where the event shows
+  task automatic meet_expect(meet_kind_e kind, int offset, string label);
+    string what;
+    logic [31:0] data;
+    what = $sformatf("%s, write applied %0d edges from the event's edge", label, offset);
+    case (kind)
+      MEET_FRAMES: apb_expect(REG_STAT_FRAMES, (offset <= 0) ? 32'd1 : 32'd0, what);
+      MEET_ITERATIONS: apb_expect(REG_STAT_ITERATIONS, (offset <= 0) ? 32'd5 : 32'd0, what);
+      MEET_IRQ: begin
+        apb_expect(REG_IRQ_STATUS, (offset <= 0) ? 32'h1 : 32'h0, what);
+        check(irq == (offset <= 0), $sformatf("%s: irq %0d", what, irq));
+      end
+      MEET_ERR_LEVEL: begin
+        apb_expect(REG_ERR_COUNT, 32'd1, what);
+        expect_head(2, what);
+      end
+      MEET_ERR_FULL: begin
+        apb_expect(REG_ERR_COUNT, (offset <= 0) ? 32'd4 : {16'd1, 16'd3}, what);
+        expect_head(2, what);
+        for (int i = 0; i < 3; i++) apb_write(REG_ERR_POP, 32'h1);
+        if (offset <= 0) expect_head(5, {what, ", the entry that met the pop"});
+        else apb_expect(REG_ERR_COUNT, {16'd1, 16'd0}, {what, ", the entry dropped"});
+      end
+      default: begin
+        apb_read(REG_ERR_COUNT, data);
+        check(data[31:16] == ((offset <= 0) ? 16'd1 : 16'd0), $sformatf(
+              "%s: DROPPED %0d, expected %0d", what, data[31:16], (offset <= 0) ? 1 : 0));
+      end
+    endcase
+  endtask
+
+  task automatic meet_register(meet_kind_e kind, string label);
+    longint visible_offset;
+    longint unsigned event_edge;
+    logic [31:0] data;
+    bit slverr;
+    meet_visible(kind, label, visible_offset);
+    for (int offset = -1; offset <= 1; offset++) begin
+      meet_prepare(kind);
+      event_edge = cycle + 2 * MEET_LEAD;
+      fork
+        meet_event(kind, event_edge);
+        apb_at(1'b1, meet_address(kind) + ((kind == MEET_ERR_LEVEL || kind == MEET_ERR_FULL ||
+               kind == MEET_ERR_DROPPED) ? 12'h4 : 12'h0), meet_write_data(kind),
+               event_edge + visible_offset + longint'(offset) - 1, data, slverr);
+      join
+      check(!slverr, $sformatf("%s: write refused", label));
+      tick(4);
+      meet_expect(kind, offset, label);
+    end
+  endtask
+
+  // Writes around the end of a slot commit, and a COMMIT write and a status read at the same edges
+  task automatic meet_slot();
+    slot_cfg_t cfg;
+    logic [31:0] data;
+    logic [31:0] status;
+    logic [31:0] poly;
+    logic [11:0] address;
+    bit slverr;
+    bit busy;
+    int unsigned ends;
+    longint unsigned go_edge;
+    longint unsigned length;
+    longint unsigned setup_edge;
+    int hits[3][2];
+
+    cfg = finish_cfg(rate_cfg(2048, 1));
+    write_slot(1, cfg);
+    select_slot(1);
+    ends = slot_ends;
+    go_edge = cycle + 2 * MEET_LEAD;
+    apb_at(1'b1, slot_addr(1, SLOT_OFS_COMMIT), 32'h1, go_edge, data, slverr);
+    while (slot_ends == ends) tick();
+    length = slot_end_edge - go_edge - 1;
+    $display("concurrent: slot commit ends %0d edges after its COMMIT write", length);
+    hits = '{default: 0};
+
+    for (int trial = 0; trial < 12; trial++) begin
+      int which;
+      int offset;
+      which = trial / 4;
+      offset = trial % 4 - 2;
+      apb_read(slot_addr(1, SLOT_OFS_STATUS), status);
+      apb_read(slot_addr(1, SLOT_OFS_POLY), poly);
+      ends = slot_ends;
+      go_edge = cycle + 2 * MEET_LEAD;
+      apb_at(1'b1, slot_addr(1, SLOT_OFS_COMMIT), 32'h1, go_edge, data, slverr);
+      setup_edge = go_edge + 1 + length + longint'(offset);
+      address = (which == 0) ? slot_addr(1, SLOT_OFS_POLY) : (which == 1) ?
+          slot_addr(1, SLOT_OFS_STATUS) : slot_addr(1, SLOT_OFS_COMMIT);
+      apb_at(which != 1, address, (which == 0) ? ~poly : 32'h1, setup_edge, data, slverr);
+      while (slot_ends == ends) tick();
+      busy = setup_edge <= slot_end_edge;
+      if (setup_edge == slot_end_edge) hits[which][0]++;
+      if (setup_edge == slot_end_edge + 1) hits[which][1]++;
+      case (which)
+        0: begin
+          check(slverr == busy, $sformatf(
+                "shadow write with setup %0d edges after the commit end: pslverr %0d, expected %0d",
+                longint'(setup_edge) - longint'(slot_end_edge), slverr, busy));
+          apb_expect(slot_addr(1, SLOT_OFS_POLY), busy ? poly : ~poly, "POLY after a write at the commit end");
+        end
+        1: begin
+          check(!slverr && data[SLOT_ST_BUSY] == busy &&
+                data[15:8] == (busy ? status[15:8] : status[15:8] + 8'd1), $sformatf(
+                "SLOT_STATUS read with setup %0d edges after the commit end: 0x%08h, generation before 0x%02h",
+                longint'(setup_edge) - longint'(slot_end_edge), data, status[15:8]));
+        end
+        default: begin
+          check(slverr == busy, $sformatf(
+                "COMMIT write with setup %0d edges after the commit end: pslverr %0d, expected %0d",
+                longint'(setup_edge) - longint'(slot_end_edge), slverr, busy));
+          if (!busy) while (slot_ends == ends + 1) tick();
+          tick(2);
+          apb_read(slot_addr(1, SLOT_OFS_STATUS), data);
+          check(data[15:8] == status[15:8] + (busy ? 8'd1 : 8'd2), $sformatf(
+                "generation 0x%02h after a COMMIT write at the commit end, 0x%02h before", data[15:8],
+                status[15:8]));
+        end
+      endcase
+    end
+    for (int which = 0; which < 3; which++)
+      check(hits[which][0] != 0 && hits[which][1] != 0, $sformatf(
+            "access kind %0d at the commit end: %0d setups in the last busy cycle, %0d in the first free one",
+            which, hits[which][0], hits[which][1]));
+  endtask
+
+  // Writes around the change of the active outer table when the job in flight ends
+  task automatic meet_table();
+    table_t rows[2];
+    logic [31:0] data;
+    logic [31:0] row;
+    logic [31:0] table_cfg;
+    bit slverr;
+    bit pending;
+    int unsigned changes;
+    longint unsigned idle_edge;
+    longint unsigned delay;
+    longint unsigned setup_edge;
+    int hits[3][2];
+
+    rows[0] = feedforward(2, 8'b111, 8'b101, 1'b0);
+    rows[1] = feedforward(2, 8'b111, 8'b101, 1'b1);
+    rows[1][0].c = ~rows[1][0].c;
+    nu_shadow[0] = '0;
+    nu_shadow[1] = 3'd1;
+    hits = '{default: 0};
+    delay = 0;
+    for (int trial = -1; trial < 12; trial++) begin
+      int which;
+      int offset;
+      which = (trial < 0) ? 0 : trial / 4;
+      offset = (trial < 0) ? 0 : trial % 4 - 2;
+      load_table(1'b0, rows[(trial+2)%2], 2);
+      apb_read(REG_TRELLIS_OUTER + 12'd80, row);
+      apb_read(REG_TABLE_CFG, table_cfg);
+      cfg_if.job_active = 1'b1;
+      apb_write(REG_TABLE_COMMIT, 32'h1);
+      tick(2 * CONVERSION_LIMIT);
+      changes = outer_changes;
+      idle_edge = cycle + 2 * MEET_LEAD;
+      if (trial < 0) begin
+        wait_negedge(idle_edge, "job end");
+        cfg_if.job_active = 1'b0;
+        while (outer_changes == changes) tick();
+        delay = outer_change_edge - idle_edge;
+        $display("concurrent: active outer table changes %0d edges after the job in flight ends", delay);
+        continue;
+      end
+      setup_edge = idle_edge + delay + longint'(offset);
+      fork
+        begin
+          wait_negedge(idle_edge, "job end");
+          cfg_if.job_active = 1'b0;
+        end
+        case (which)
+          0: apb_at(1'b1, REG_TRELLIS_OUTER + 12'd80, ~row & 32'h7FF, setup_edge, data, slverr);
+          1: apb_at(1'b1, REG_TABLE_CFG, table_cfg ^ 32'h30, setup_edge, data, slverr);
+          default: apb_at(1'b0, REG_TABLE_STATUS, 32'h0, setup_edge, data, slverr);
+        endcase
+      join
+      while (outer_changes == changes) tick();
+      pending = setup_edge <= outer_change_edge;
+      if (setup_edge == outer_change_edge) hits[which][0]++;
+      if (setup_edge == outer_change_edge + 1) hits[which][1]++;
+      case (which)
+        0: begin
+          check(slverr == pending, $sformatf(
+                "table row write with setup %0d edges after the table change: pslverr %0d, expected %0d",
+                longint'(setup_edge) - longint'(outer_change_edge), slverr, pending));
+          apb_expect(REG_TRELLIS_OUTER + 12'd80, pending ? row : ~row & 32'h7FF, "row after a write at the change");
+        end
+        1: begin
+          check(slverr == pending, $sformatf(
+                "TABLE_CFG write with setup %0d edges after the table change: pslverr %0d, expected %0d",
+                longint'(setup_edge) - longint'(outer_change_edge), slverr, pending));
+          apb_expect(REG_TABLE_CFG, pending ? table_cfg : table_cfg ^ 32'h30, "TABLE_CFG after a write at the change");
+          apb_write(REG_TABLE_CFG, table_cfg);
+        end
+        default: begin
+          check(!slverr && data[5:4] == {1'b0, pending} && data[0] == 1'b1, $sformatf(
+                "TABLE_STATUS read with setup %0d edges after the table change: 0x%08h",
+                longint'(setup_edge) - longint'(outer_change_edge), data));
+        end
+      endcase
+      check(cfg_if.trellis_outer == renumber(rows[(trial+2)%2], 2, 1'b0), "outer table after the held commit");
+    end
+    for (int which = 0; which < 3; which++)
+      check(hits[which][0] != 0 && hits[which][1] != 0, $sformatf(
+            "access kind %0d at the table change: %0d setups in the last pending cycle, %0d in the first after",
+            which, hits[which][0], hits[which][1]));
+  endtask
+
+  // Raise HALTED or drop the job in flight at one edge, and meet it with the write that depends on it
+  task automatic meet_level(bit halt, string label);
+    logic [31:0] data;
+    bit slverr;
+    bit seen;
+    int unsigned pulses;
+    longint unsigned change_edge;
+    longint visible_offset;
+
+    visible_offset = 0;
+    seen = 1'b0;
+    for (int d = 0; d <= MEET_SEARCH && !seen; d++) begin
+      if (halt) job_if.halted = 1'b0;
+      else cfg_if.job_active = 1'b1;
+      tick(4);
+      change_edge = cycle + 2 * MEET_LEAD;
+      fork
+        begin
+          wait_negedge(change_edge, label);
+          if (halt) job_if.halted = 1'b1;
+          else cfg_if.job_active = 1'b0;
+        end
+        apb_at(1'b0, REG_STATUS, 32'h0, change_edge + longint'(d), data, slverr);
+      join
+      if (data[halt ? STATUS_HALTED : STATUS_BUSY] == halt) begin
+        seen = 1'b1;
+        visible_offset = longint'(d) - 1;
+        $display("concurrent: %s shows in reads whose setup is %0d edges after the change", label, d);
+      end
+    end
+    check(seen, $sformatf("%s: change never seen in STATUS", label));
+
+    // HALT_CLEAR acts on the state of its access cycle, and a refused write is decided in its setup cycle
+    for (int offset = 0; offset <= 1; offset++) begin
+      bit early;
+      if (halt) job_if.halted = 1'b0;
+      else cfg_if.job_active = 1'b1;
+      tick(4);
+      pulses = halt_clear_pulses;
+      change_edge = cycle + 2 * MEET_LEAD;
+      early = offset == 0;
+      fork
+        begin
+          wait_negedge(change_edge, label);
+          if (halt) job_if.halted = 1'b1;
+          else cfg_if.job_active = 1'b0;
+        end
+        if (halt) apb_at(1'b1, REG_HALT_CLEAR, 32'h1, change_edge + visible_offset + longint'(offset) - 1, data, slverr);
+        else apb_at(1'b1, REG_CQ_BASE_LO, 32'(offset + 1) << 4, change_edge + visible_offset + longint'(offset),
+                    data, slverr);
+      join
+      tick(4);
+      if (halt) begin
+        check(!slverr && halt_clear_pulses == pulses + (early ? 0 : 1), $sformatf(
+              "HALT_CLEAR with its access in the %s cycle of the halt: %0d release pulses", early ? "last free" :
+              "first halted", halt_clear_pulses - pulses));
+        job_if.halted = 1'b0;
+      end else begin
+        check(slverr == early, $sformatf(
+              "CQ_BASE_LO write with setup in the %s cycle after the job: pslverr %0d", early ? "last busy" :
+              "first free", slverr));
+        apb_expect(REG_CQ_BASE_LO, early ? 32'h0 : 32'h20, "CQ_BASE_LO after a write as the job ends");
+      end
+    end
+    tick(2);
+  endtask
+
+  task automatic test_concurrent();
+    $display("concurrent: statistics counter cleared as it increments");
+    meet_register(MEET_FRAMES, "STAT_FRAMES");
+    $display("concurrent: STAT_ITERATIONS cleared as a completion adds to it");
+    meet_register(MEET_ITERATIONS, "STAT_ITERATIONS");
+    $display("concurrent: IRQ_STATUS cleared as its source fires");
+    meet_register(MEET_IRQ, "IRQ_STATUS.CPL");
+    $display("concurrent: ERR_POP as an entry arrives");
+    meet_register(MEET_ERR_LEVEL, "ERR_COUNT.LEVEL");
+    meet_register(MEET_ERR_FULL, "ERR_COUNT.DROPPED with the log full");
+    $display("concurrent: CLEAR_DROPPED as an entry is dropped");
+    meet_register(MEET_ERR_DROPPED, "ERR_COUNT.DROPPED");
+    $display("concurrent: accesses at the end of a slot commit");
+    meet_slot();
+    $display("concurrent: accesses as a held table commit takes effect");
+    meet_table();
+    $display("concurrent: HALT_CLEAR as the rings halt");
+    meet_level(1'b1, "STATUS.HALTED");
+    $display("concurrent: ring setup as the job in flight ends");
+    meet_level(1'b0, "STATUS.BUSY");
+  endtask
+
   // Main
 
   initial begin
@@ -1529,6 +2028,8 @@ module tb_regfile #(
     abort_pulses = 0;
     halt_clear_pulses = 0;
     abort_index_seen = '0;
+    slot_ends = 0;
+    outer_changes = 0;
     seed = 1;
     max_cycles = DEFAULT_MAX_CYCLES;
     out_dir = "";
@@ -1578,6 +2079,10 @@ module tb_regfile #(
     if (test_name == "stats" || test_name == "all") begin
       apply_reset();
       test_stats();
+    end
+    if (test_name == "concurrent" || test_name == "all") begin
+      apply_reset();
+      test_concurrent();
     end
     if (test_name == "reset" || test_name == "all") begin
       apply_reset();
