@@ -1277,6 +1277,7 @@ endtask
 `include "rsc_tb_random.svh"
 `include "rsc_tb_parity_tests.svh"
 `include "rsc_tb_slot_tests.svh"
+`include "rsc_tb_concurrent_tests.svh"
 
 task automatic run_test(string name);
   apply_reset(10);
@@ -1308,6 +1309,11 @@ task automatic run_test(string name);
     "slot_case": test_slot_case();
     "commit_during_derive": test_commit_during_derive();
     "abort_during_start": test_abort_during_start();
+    "abort_twice": test_abort_twice();
+    "abort_cpl_edge": test_abort_cpl_edge();
+    "sq_tail_fetch": test_sq_tail_fetch();
+    "enable_fetch": test_enable_fetch();
+    "rx_slot_commit": test_rx_slot_commit();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

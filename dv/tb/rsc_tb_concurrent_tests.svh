@@ -1,0 +1,294 @@
+// Concurrent request tests
+
+// Edges of the last APB access to ABORT, SQ_TAIL and CTRL, by the cycle value sampled at the access edge
+longint unsigned abort_write_edge;
+longint unsigned sq_tail_edge;
+longint unsigned ctrl_write_edge;
+
+always @(posedge clk) begin
+  if (rst_n && apb_psel && apb_penable && apb_pready && apb_pwrite) begin
+    if (apb_paddr == REG_ABORT) abort_write_edge <= cycle;
+    if (apb_paddr == REG_SQ_TAIL) sq_tail_edge <= cycle;
+    if (apb_paddr == REG_CTRL) ctrl_write_edge <= cycle;
+  end
+end
+
+// Last beat of every descriptor read, in fetch order
+longint unsigned desc_last_edges[$];
+
+always @(posedge clk) begin
+  if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == 4'd0) desc_last_edges.push_back(cycle);
+end
+
+// Two ABORT writes for one job, and an abort of a job that is not yet fetched right after one that stops
+task automatic test_abort_twice();
+  slot_t cfg = make_slot(1024, 1, 16'h3, 1);
+  logic [63:0] words[$];
+  bit frame[$];
+  job_t job;
+  int unsigned serial;
+  int unsigned frames_before;
+  int unsigned stats[STAT_COUNT];
+
+  bring_up(cfg);
+  fast_memory();
+  start_rx(5);
+
+  note("two aborts of one decode");
+  serial = jobs.size();
+  job = decode_job(16);
+  expect_status(job, ST_ABORTED);
+  post(job);
+  job = decode_job(2);
+  post(job);
+  wait_fetch(serial);
+  wait_cycles(2000);
+  abort_job(jobs[serial].index);
+  abort_job(jobs[serial].index);
+  reap(2);
+
+  note("abort of the decode in flight, then of the next one before its fetch");
+  serial = jobs.size();
+  job = decode_job(16);
+  expect_status(job, ST_ABORTED);
+  post(job);
+  job = decode_job(2);
+  post(job);
+  wait_fetch(serial);
+  wait_cycles(2000);
+  abort_job(jobs[serial].index);
+  abort_job(jobs[serial+1].index);
+  if (fetch_ptr > serial + 1) fail("next job fetched before the second abort was written, the case is not reached");
+  reap(2);
+
+  note("two aborts of one encode");
+  serial = jobs.size();
+  frames_before = sink.frames();
+  job = encode_job(words);
+  expect_status(job, ST_ABORTED);
+  post(job);
+  job = encode_job(words);
+  post(job);
+  wait_fetch(serial);
+  while (sink.bits.size() < sink.frame_start(frames_before) + 100) @(posedge clk);
+  abort_job(jobs[serial].index);
+  abort_job(jobs[serial].index);
+  reap(2);
+  if (sink.frames() != frames_before + 2)
+    fail($sformatf("%0d modulator frames for an aborted and a whole encode, expected 2", sink.frames() - frames_before));
+  else if (!sink.frame_error[frames_before]) fail("the aborted encode frame ended without tuser");
+  encode_frame(slots[0], words, outer_rows, 2, inner_rows, 1, TB_MARKER, frame);
+  check_frame(frames_before + 1, frame, 1'b0, "encode after two aborts");
+
+  read_stats(stats);
+  if (stats[5] != 3) fail($sformatf("STAT_ABORTED %0d after three aborted jobs", stats[5]));
+endtask
+
+// ABORT writes swept across the start of an encode's completion write
+localparam int unsigned ABORT_FREE_CYCLES = 4;
+
+task automatic test_abort_cpl_edge();
+  slot_t cfg = make_slot(128, 1, 16'h3, 1);
+  logic [63:0] words[$];
+  bit frame[$];
+  job_t job;
+  int unsigned serial;
+  int unsigned frames_before;
+  longint unsigned lead;
+  longint start_offset;
+  int last_aborted;
+  int first_kept;
+
+  bring_up(cfg);
+  fast_memory();
+
+  note("reference encode, completion write start measured from the descriptor fetch");
+  serial = jobs.size();
+  frames_before = sink.frames();
+  job = encode_job(words);
+  post(job);
+  reap(1);
+  lead = cpl_aw_cycles[serial] - jobs[serial].fetch_cycle;
+  note($sformatf("completion write starts %0d cycles after the descriptor fetch", lead));
+
+  last_aborted = -1000;
+  first_kept = 1000;
+  for (int k = -10; k <= 2; k++) begin
+    bit aborted;
+    serial = jobs.size();
+    frames_before = sink.frames();
+    job = encode_job(words);
+    allow_status(job, ST_ABORTED);
+    post(job);
+    encode_frame(slots[0], words, outer_rows, 2, inner_rows, 1, TB_MARKER, frame);
+    wait_fetch(serial);
+    wait_until(longint'(jobs[serial].fetch_cycle + lead) + longint'(k) - 2);
+    abort_job(jobs[serial].index);
+    reap(1);
+    start_offset = longint'(abort_write_edge) - longint'(cpl_aw_cycles[serial]);
+    aborted = jobs[serial].status == 8'(ST_ABORTED);
+    note($sformatf("ABORT applied %0d cycles from the completion write start: %s", start_offset,
+                   status_name(jobs[serial].status)));
+    if (aborted && start_offset >= 0)
+      fail($sformatf("ABORT applied in the completion write's first cycle or later (%0d) stopped the job", start_offset));
+    if (!aborted && start_offset < -longint'(ABORT_FREE_CYCLES))
+      fail($sformatf("ABORT applied %0d cycles before the completion write had no effect", -start_offset));
+    if (aborted) last_aborted = (start_offset > last_aborted) ? int'(start_offset) : last_aborted;
+    else first_kept = (start_offset < first_kept) ? int'(start_offset) : first_kept;
+    if (sink.frames() != frames_before + 1) begin
+      fail($sformatf("%0d modulator frames for one encode", sink.frames() - frames_before));
+    end else if (!aborted || !sink.frame_error[frames_before]) begin
+      check_frame(frames_before, frame, 1'b0, $sformatf("encode with an ABORT at %0d", start_offset));
+    end
+  end
+  if (last_aborted >= first_kept)
+    fail($sformatf("an ABORT at %0d stopped the job although one at %0d did not", last_aborted, first_kept));
+  if (last_aborted < -1000 + 1 || first_kept > 999) fail("the sweep did not reach both outcomes");
+endtask
+
+// SQ_TAIL writes applied in every cycle of a descriptor fetch
+task automatic test_sq_tail_fetch();
+  slot_t cfg = make_slot(128, 1, 16'h3, 1);
+  job_t job;
+  int unsigned serial;
+  longint unsigned lead;
+  longint unsigned fetch_edge;
+  longint unsigned span;
+  bit hits[32];
+
+  bring_up(cfg);
+  fast_memory();
+  mem.read_latency = 12;
+
+  note("reference pair, second fetch measured from the first completion write");
+  serial = jobs.size();
+  job = bad_job(8'h00);
+  post(job, 1'b0);
+  job = bad_job(8'h00);
+  post(job);
+  reap(2);
+  lead = jobs[serial+1].fetch_cycle - cpl_aw_cycles[serial];
+
+  hits = '{default: 1'b0};
+  span = 0;
+  for (int k = -1; k <= 18; k++) begin
+    longint offset;
+    serial = jobs.size();
+    job = bad_job(8'h00);
+    post(job, 1'b0);
+    job = bad_job(8'h00);
+    post(job);
+    job = bad_job(8'h00);
+    post(job, 1'b0);
+    while (cpl_aw_cycles.size() <= serial) @(posedge clk);
+    wait_until(longint'(cpl_aw_cycles[serial] + lead) + longint'(k) - 2);
+    ring_tail();
+    reap(3);
+    fetch_edge = jobs[serial+1].fetch_cycle;
+    foreach (fetch_cycles[i]) if (fetch_cycles[i] == fetch_edge) span = desc_last_edges[i] - fetch_edge;
+    offset = longint'(sq_tail_edge) - longint'(fetch_edge);
+    note($sformatf("SQ_TAIL applied %0d cycles after the descriptor address, last beat at %0d", offset, span));
+    if (offset >= 0 && offset < 32) hits[offset] = 1'b1;
+    if (jobs[serial+2].fetch_cycle <= jobs[serial+1].done_cycle)
+      fail("the third descriptor was fetched before the second completion received OKAY");
+  end
+  for (int i = 0; i <= int'(span); i++) if (!hits[i]) fail($sformatf("no SQ_TAIL write %0d cycles into the fetch", i));
+endtask
+
+// CTRL.ENABLE cleared as the next descriptor fetch is due
+task automatic test_enable_fetch();
+  slot_t cfg = make_slot(128, 1, 16'h3, 1);
+  job_t job;
+  int unsigned serial;
+  longint unsigned lead;
+  longint offset;
+  bit fetched_seen;
+  bit held_seen;
+
+  bring_up(cfg);
+  fast_memory();
+
+  note("reference pair, next fetch measured from the completion write");
+  serial = jobs.size();
+  job = bad_job(8'h00);
+  post(job, 1'b0);
+  job = bad_job(8'h00);
+  post(job, 1'b0);
+  ring_tail();
+  reap(2);
+  lead = jobs[serial+1].fetch_cycle - cpl_aw_cycles[serial];
+  note($sformatf("next descriptor fetched %0d cycles after the completion write starts", lead));
+
+  fetched_seen = 1'b0;
+  held_seen = 1'b0;
+  for (int k = -3; k <= 3; k++) begin
+    serial = jobs.size();
+    job = bad_job(8'h00);
+    post(job, 1'b0);
+    job = bad_job(8'h00);
+    post(job, 1'b0);
+    ring_tail();
+    while (cpl_aw_cycles.size() <= serial) @(posedge clk);
+    wait_until(longint'(cpl_aw_cycles[serial] + lead) + longint'(k) - 2);
+    enable(1'b0, 1'b0);
+    wait_cycles(400);
+    if (fetch_ptr > serial + 1) begin
+      offset = longint'(jobs[serial+1].fetch_cycle) - longint'(ctrl_write_edge);
+      note($sformatf("CTRL.ENABLE cleared %0d cycles before the next descriptor address", offset));
+      fetched_seen = 1'b1;
+      if (offset > 1) fail($sformatf("descriptor address %0d cycles after CTRL.ENABLE was cleared", offset));
+    end else begin
+      note($sformatf("CTRL.ENABLE cleared %0d cycles after the reference fetch, no fetch",
+                     longint'(ctrl_write_edge) - longint'(cpl_aw_cycles[serial] + lead)));
+      held_seen = 1'b1;
+    end
+    enable(1'b1, 1'b0);
+    reap(2);
+  end
+  if (!fetched_seen || !held_seen) fail("the sweep did not reach both a held and an issued fetch");
+endtask
+
+// Commit of the receive slot while a frame is captured, its starting marker already decided
+localparam int unsigned CAPTURED_SYMBOLS = 300;
+
+task automatic test_rx_slot_commit();
+  slot_t cfg = make_slot(256, 1, 16'h3, 1);
+  job_t job;
+  int unsigned serial;
+  logic [31:0] frames;
+
+  bring_up(cfg);
+  fast_memory();
+  enable(1'b0, 1'b0);
+  setup_rx_generated(0);
+  enable(1'b1, 1'b1);
+
+  note("three frames, then the marker and part of the fourth");
+  for (int i = 0; i < 2; i++) post(decode_job(2));
+  for (int i = 0; i < 3; i++) push_random_frame(slot_n(0));
+  push_random_frame(CAPTURED_SYMBOLS);
+  src_a.wait_empty();
+  src_b.wait_empty();
+  reap(2);
+  wait_cycles(400);
+  reg_read(REG_STAT_FRAMES, frames);
+  if (frames != 3) fail($sformatf("%0d frames captured before the commit, expected 3", frames));
+
+  note("commit of the receive slot with the stream stopped in the fourth frame");
+  program_slot(0, cfg);
+  serial = jobs.size();
+  for (int i = 0; i < 4; i++) begin
+    job = decode_job(2);
+    if (i < 2) expect_status(job, ST_DESC_ERR);
+    post(job);
+  end
+  for (int unsigned i = CAPTURED_SYMBOLS; i < slot_n(0); i++) begin
+    logic signed [5:0] symbol = 6'($signed($urandom_range(14)) - 7);
+    src_a.push(symbol, 1'b0);
+    src_b.push(symbol, 1'b0);
+  end
+  for (int i = 0; i < 3; i++) push_random_frame(slot_n(0));
+  reap(4);
+  for (int i = 0; i < 2; i++)
+    expect_error(ERR_SRC_DESC, DESC_CODE_FRAME, jobs[serial+i].index, SQ_BASE + 64'(32 * jobs[serial+i].index));
+endtask
