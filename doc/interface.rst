@@ -131,6 +131,11 @@ The following accesses complete with ``apb_pslverr`` high and have no effect (a 
 
 Write-only registers read as 0 without an error. Reserved bits read as 0 and ignore writes. ``apb_pprot`` is ignored.
 
+Each refusal above is decided on the state of the setup cycle. A write whose setup cycle is the last cycle with
+``BUSY``, a pending table commit or ``STATUS.BUSY`` set is refused, and one whose setup cycle is the first cycle after
+it is accepted. A read returns the state of its setup cycle, so a change that the block makes at the end of that cycle
+shows in the next read.
+
 Register map
 ------------
 
@@ -555,7 +560,8 @@ Event                            Outcome
 ===============================  ================================================================================
 ``ABORT`` write                  the job in flight stops and completes with ABORTED when ``VALID`` is 1,
                                  ``SQ_INDEX`` equals its submission index and its completion write has not
-                                 started. Otherwise the write has no effect
+                                 started. Otherwise the write has no effect. Close to the start of the
+                                 completion write the order is free (see Concurrent requests)
 AXI error on a job transfer      the job stops and completes with BUS_ERR, and an error log entry is made.
                                  Outstanding transfers are drained, never abandoned
 AXI error on a descriptor fetch  the job completes with BUS_ERR and tag 0
@@ -604,17 +610,37 @@ legal on the small build.
 Concurrent requests
 -------------------
 
+Where two requests meet on one register or resource, the outcome is the one below. A write meets an event in its
+access cycle, at whose end it is applied, and a read returns the state of its setup cycle (see Register access).
+
 =======================================  ======================================================================
 Case                                     Outcome
 =======================================  ======================================================================
 APB write to a slot while it commits     PSLVERR and no effect. Other slots and registers accept writes as
                                          usual
+write as a commit or a job ends          decided on the setup cycle, as described under Register access
+``COMMIT`` writes to two slots           both commits run, the lower slot first
+``ABORT`` before the completion write    the job stops and completes with ABORTED when the access cycle comes
+                                         more than four cycles before the first cycle of ``m_axi_awvalid`` for
+                                         the job's completion entry
+``ABORT`` as its completion starts       the order is free when the access cycle is one of the four cycles
+                                         before that first cycle. The job writes one completion, and its
+                                         status shows whether the abort took effect
 ``ABORT`` during the completion write    no effect. The job completes with the status it already had
+two ``ABORT`` writes for one job         the first stops the job and the second has no effect. One completion,
+                                         with ABORTED, is written
+``ABORT`` of a job not yet fetched       no effect. An abort is not remembered, so that job runs when fetched
 ``ABORT`` with no job in flight          no effect
 ``TABLE_COMMIT`` while a job runs        the commit stays pending until no job is in flight. A job fetched
                                          meanwhile runs on the old table
 slot commit after capture, before check  the job completes with DESC_ERR and releases the frame. The next frame
                                          is captured and decoded with the new copy
+commit of the receive slot mid-frame     the frame keeps the ``N`` and generation of the copy that was active
+                                         when its starting marker was decided. A DECODE job that latched the
+                                         new copy completes with DESC_ERR on it
+``RX_SLOT`` changed mid-frame            the frame in capture keeps its slot, and the frame behind the next
+                                         marker uses the new one. ``RX_SLOT`` can only be written while
+                                         ``CTRL.RX_ENABLE`` is 0
 slot commit while a job on it runs       the job keeps the copy it latched
 commit of a job's slot in its job start  the job keeps the copy latched in its check cycle. Its CRC matrix comes
                                          from the latched ``LEN`` and ``POLY``, so a commit that ends after the
@@ -626,12 +652,20 @@ commit of a job's slot in its job start  the job keeps the copy latched in its c
 completion ring full                     no descriptor is fetched until ``CQ_HEAD`` moves
 ``SQ_TAIL`` write during a fetch         the fetch in flight is unaffected. The new tail is used for the next
                                          fetch decision
+``CTRL.ENABLE`` cleared at a fetch       a descriptor read whose ``m_axi_arvalid`` rises in the cycle after
+                                         the access cycle can still be issued, and its job runs. No fetch
+                                         starts later
 ``HALT_CLEAR`` while not halted          no effect
+``HALT_CLEAR`` as the rings halt         the write releases a halt that is in place in its access cycle. A halt
+                                         that begins at the end of the access cycle stays until the next
+                                         ``HALT_CLEAR``
 counter read as it increments            the read returns the value before the increment, and the next read
                                          includes it
-counter write as it increments           the counter is cleared and the event is counted
+counter write as it increments           the counter is cleared and the event is counted. ``STAT_ITERATIONS``
+                                         then holds the ``iters_used`` of that completion
 ``IRQ_STATUS`` write as a source fires   the bit stays set
 ``ERR_POP`` as a new entry arrives       both take effect. A full log pops first, so the new entry is kept
+``CLEAR_DROPPED`` as an entry drops      ``DROPPED`` is cleared and the dropped entry is counted, so it reads 1
 parity errors on reads in one clock      one entry, which names the read given by the order in section Error log
 =======================================  ======================================================================
 
@@ -649,4 +683,6 @@ In the first cycle after ``rst_n`` rises every port behaves as when idle. An APB
 cycle completes normally, with no wait state, and reads reset values. A stream symbol in that cycle is not taken, because
 ``CTRL.RX_ENABLE`` is 0 after reset.
 
-Reset does not wait for AXI transfers in progress. You must reset the memory side of the bus with the block.
+Reset does not wait for AXI transfers in progress. You must reset the memory side of the bus with the block. Likewise
+an APB access in progress when ``rst_n`` falls is lost, so the APB master must be reset with the block or hold
+``apb_psel`` low until reset has ended.

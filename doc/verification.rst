@@ -252,3 +252,55 @@ Test                        What it does
 ``top_cover_sync_lost``     stops the markers for longer than the flywheel and decodes until a job completes with
                             SYNC_LOST
 ==========================  ===================================================================================
+
+Concurrent requests
+-------------------
+
+The Interface specification gives the outcome wherever two requests can meet on one register or resource, mostly in
+its sections Register access and Concurrent requests. The table below lists each meeting with the section that gives
+its outcome and the tests that check it. ``regfile_concurrent`` drives the register file's inputs at a chosen edge,
+finds the edge at which each event shows by reads at successive setup cycles, and then applies a write one edge before,
+at and after it. The top-level tests time each access from a reference run and judge every trial by the edges seen at
+the ports, so a trial that misses its edge is still judged correctly and the sweep fails only when it never reaches a
+boundary.
+
+==============================================  ========================  ==================================================
+Meeting                                         Specified in              Tests
+==============================================  ========================  ==================================================
+read of a register as the block changes it      Register access           ``regfile_concurrent``
+write refused by a state that ends              Register access           ``regfile_concurrent``, ``regfile_slot``,
+                                                                          ``regfile_trellis``, ``top_table_commit``
+counter read or write as it increments          Concurrent requests       ``regfile_stats``, ``regfile_concurrent``
+``IRQ_STATUS`` write as a source fires          Concurrent requests       ``regfile_irq``, ``regfile_concurrent``
+``ERR_POP`` as an entry arrives                 Concurrent requests       ``regfile_stats``, ``regfile_concurrent``
+``CLEAR_DROPPED`` as an entry drops             Concurrent requests       ``regfile_concurrent``
+``HALT_CLEAR`` as the rings halt                Concurrent requests       ``regfile_concurrent``
+``HALT_CLEAR`` while not halted                 Concurrent requests       ``regfile_access``, ``top_reg_reset``
+``COMMIT`` writes to two slots                  Configuration slots       ``regfile_slot``
+slot commit as a job latches or uses its slot   Configuration slots,      ``top_commit_during_derive``, ``ctrl_jobs``
+                                                Job start
+slot commit after capture, before the check     Concurrent requests       ``top_desc_err_gen``, ``ctrl_jobs``
+commit of the receive slot mid-frame            Concurrent requests       ``top_rx_slot_commit``
+``RX_SLOT`` changed mid-frame                   Concurrent requests       ``top_slot_crc_alternate``
+receive settings written while receiving        Register access           ``regfile_access``, ``top_reg_reset``
+``TABLE_COMMIT`` while a job runs               Edge tables               ``regfile_trellis``, ``top_table_commit``
+``ABORT`` around the completion write           Errors, Concurrent        ``top_abort_cpl_edge``, ``top_abort_late``,
+                                                requests                  ``ctrl_errors``
+``ABORT`` before or after a job's dispatch      Job start, Concurrent     ``top_abort_during_start``, ``top_cover_abort``,
+                                                requests                  ``ctrl_crc_derive``
+two ``ABORT`` writes for one job                Concurrent requests       ``top_abort_twice``
+``ABORT`` of a job not yet fetched              Concurrent requests       ``top_abort``, ``top_abort_twice``
+``ABORT`` with no job in flight                 Concurrent requests       ``top_reg_reset``, ``ctrl_errors``
+``ABORT`` during a fetch that fails its checks  Descriptors and           ``ctrl_errors``
+                                                completions
+``SQ_TAIL`` write during a descriptor fetch     Concurrent requests       ``top_sq_tail_fetch``
+``CTRL.ENABLE`` cleared at a fetch              Concurrent requests       ``top_enable_fetch``
+completion ring full                            Rings                     ``top_cq_full``, ``ctrl_jobs``
+parity errors on reads in one clock             Error log                 ``top_parity_first_address``
+marker written during an ENCODE job             Errors                    none
+reset during traffic                            Reset                     ``top_reset_mid``, ``ctrl_reset``, ``rx_reset``,
+                                                                          ``enc_reset``, ``regfile_reset``
+access or symbol just after reset               Reset                     ``top_reset_first_cycle``, ``regfile_reset``
+APB access in progress when reset starts        Reset                     none, the bus must be reset with the block
+unmapped address, reserved bits, partial write  Register access           ``regfile_access``, ``top_reg_reset``
+==============================================  ========================  ==================================================
