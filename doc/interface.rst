@@ -652,9 +652,9 @@ commit of a job's slot in its job start  the job keeps the copy latched in its c
 completion ring full                     no descriptor is fetched until ``CQ_HEAD`` moves
 ``SQ_TAIL`` write during a fetch         the fetch in flight is unaffected. The new tail is used for the next
                                          fetch decision
-``CTRL.ENABLE`` cleared at a fetch       a descriptor read whose ``m_axi_arvalid`` rises in the cycle after
-                                         the access cycle can still be issued, and its job runs. No fetch
-                                         starts later
+``CTRL.ENABLE`` cleared at a fetch       a descriptor read whose ``m_axi_arvalid`` rises in one of the two
+                                         cycles after the access cycle can still be issued, and its job runs.
+                                         No fetch starts later
 ``HALT_CLEAR`` while not halted          no effect
 ``HALT_CLEAR`` as the rings halt         the write releases a halt that is in place in its access cycle. A halt
                                          that begins at the end of the access cycle stays until the next

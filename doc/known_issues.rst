@@ -86,14 +86,9 @@ Implementation and sign-off
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
-   * - The small build's figures of ``make synth`` and ``make gate`` are from an earlier tree.
-     - The slots now keep only the CRC length and polynomial, and the job engine derives each job's matrix (Decoding
-       algorithm, section Job derivations), and every macro read is registered in the unit that owns the macro. The
-       large build was synthesized and timed again on this tree (the register file went from 56,759 to 31,521 cells
-       and the job engine from 17,966 to 14,589), but the small build's synthesis table column (50,351 cells for the
-       register file and 17,928 for the job engine), its slack and the gate-level runs on its netlist were not
-       repeated. The synthesis step of ``make pnr DESIGN=rsc_regfile_pnr`` gives 32,906 cells with one slot and
-       44,955 with four.
+   * - The gate-level runs of ``make gate`` are from an earlier tree.
+     - The small build of this tree was synthesized and timed again (``make synth BUILD=small``), but ``make gate-sim``
+       and ``make gate-reset`` have not yet been run on its netlist.
    * - The CI time on a 2-core machine is estimated, not measured.
      - ``bash .ci/run`` took 19 min 35 s on 8 cores with 136 minutes of CPU time, so it is estimated at about 70
        minutes on 2 cores (README, section Results). The C++ builds of the testbenches take about half of the test

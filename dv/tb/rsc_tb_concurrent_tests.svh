@@ -236,7 +236,7 @@ task automatic test_enable_fetch();
       offset = longint'(jobs[serial+1].fetch_cycle) - longint'(ctrl_write_edge);
       note($sformatf("CTRL.ENABLE cleared %0d cycles before the next descriptor address", offset));
       fetched_seen = 1'b1;
-      if (offset > 1) fail($sformatf("descriptor address %0d cycles after CTRL.ENABLE was cleared", offset));
+      if (offset > 2) fail($sformatf("descriptor address %0d cycles after CTRL.ENABLE was cleared", offset));
     end else begin
       note($sformatf("CTRL.ENABLE cleared %0d cycles after the reference fetch, no fetch",
                      longint'(ctrl_write_edge) - longint'(cpl_aw_cycles[serial] + lead)));

@@ -58,24 +58,24 @@ Outputs go to `build/` unless you set `OUT`. A test leaves its compile and run l
 
 `scripts/synth_report.py` writes the summary to `build/synth/<BUILD>/summary.rpt` and fails the target on a missing, cut or unreadable report. It lists the cells and area of each unit, the macros, the worst setup slack of each path group, the ten worst paths and the worst setup slack into each unit. The worst path into each unit is in `unit_paths.rpt` next to it.
 
-Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. The large build's column is from the RTL of this tree (`make synth BUILD=large`), which has 6.487 ns of worst setup slack and no failing path. Its closest paths run from the LLR store macros into the store's new read registers, and the decision memory read has 7.996 ns. The small build's column is from an earlier tree, before the slots lost their CRC matrices and before the memories registered their read data, and it had 4.075 ns of worst setup slack. Units whose RTL did not change have differed by up to 1.6 % between runs on different trees, and the cause was not looked into. `make synth-netlist` (Yosys) needs about 1.2 GB for either build and took 43 minutes for the large one, and `make synth-timing BUILD=large` peaked at 6.1 GB and took 78 minutes, both on a loaded 8-core machine.
+Cells are standard cells after mapping and before buffering, counted once per instance with everything below it. Both columns are from the RTL of this tree (`make synth BUILD=large` and `make synth BUILD=small`), and neither build has a failing path. The large build has 6.487 ns of worst setup slack and the small build 5.136 ns. In both the closest paths run from the LLR store macros into the store's read registers, and the large build's decision memory read has 7.996 ns. Units whose RTL did not change have differed by up to 1.6 % between runs on different trees, and the cause was not looked into. `make synth-netlist` (Yosys) needs about 1.2 GB for either build and took 43 minutes for the large build and 33 minutes for the small one. `make synth-timing` peaked at 6.1 GB and took 78 minutes for the large build, and 2.0 GB and 30 minutes for the small one, all on a loaded 8-core machine.
 
-Two changes of this tree show in the table. The slots of the register file no longer hold CRC column matrices, which the job engine now derives for each job, so the register file went from 56,759 cells (1.29 mm^2) to 31,521 (0.63 mm^2) in the large build and the job engine from 17,966 (0.37 mm^2) to 14,589 (0.27 mm^2). The large build's decision memory moved from flops to 16 SRAM macros, which took the decoder from 1,210,263 cells (17.65 mm^2) and 32 macros to 1,092,056 cells (14.81 mm^2) and 32 more macros, and the whole large build from 19.96 mm^2 of cells and 3.02 mm^2 of macros to 16.35 mm^2 and 3.82 mm^2.
+Two changes of this tree show in the table. The slots of the register file no longer hold CRC column matrices, which the job engine now derives for each job, so the register file went from 56,759 cells (1.29 mm^2) to 31,521 (0.63 mm^2) in the large build and from 50,351 (1.22 mm^2) to 29,413 (0.53 mm^2) in the small one. The job engine went from 17,966 cells (0.37 mm^2) to 14,589 (0.27 mm^2) in the large build and from 17,928 (0.37 mm^2) to 14,421 (0.27 mm^2) in the small one. The large build's decision memory moved from flops to 16 SRAM macros, which took the decoder from 1,210,263 cells (17.65 mm^2) and 32 macros to 1,092,056 cells (14.81 mm^2) and 32 more macros, and the whole large build from 19.96 mm^2 of cells and 3.02 mm^2 of macros to 16.35 mm^2 and 3.82 mm^2.
 
 | unit | small build cells | small build area (mm^2) | large build cells | large build area (mm^2) |
 |---|---|---|---|---|
-| SISO engine, one of S | 130,708 | 1.75 | 129,824 | 1.74 |
-| metric manager | 7,313 | 0.09 | 7,363 | 0.09 |
+| SISO engine, one of S | 129,842 | 1.74 | 129,824 | 1.74 |
+| metric manager | 7,202 | 0.09 | 7,363 | 0.09 |
 | hard decision traceback | 9,222 | 0.16 | 9,222 | 0.16 |
-| reliability update | 109,772 | 1.38 | 108,838 | 1.38 |
+| reliability update | 109,017 | 1.38 | 108,838 | 1.38 |
 | output calculation | 1,723 | 0.02 | 1,723 | 0.02 |
-| decoder, all engines | 285,798 | 3.86 | 1,092,056 | 14.81 |
-| receive path | 24,523 | 0.39 | 25,612 | 0.41 |
-| job engine | 17,928 | 0.37 | 14,589 | 0.27 |
+| decoder, all engines | 284,900 | 3.87 | 1,092,056 | 14.81 |
+| receive path | 24,579 | 0.39 | 25,612 | 0.41 |
+| job engine | 14,421 | 0.27 | 14,589 | 0.27 |
 | AXI manager | 1,999 | 0.04 | 1,999 | 0.04 |
-| register file | 50,351 | 1.22 | 31,521 | 0.63 |
-| encoder | 12,494 | 0.20 | 12,465 | 0.20 |
-| whole design | 393,093 | 6.08 | 1,178,242 | 16.35 |
+| register file | 29,413 | 0.53 | 31,521 | 0.63 |
+| encoder | 12,564 | 0.20 | 12,465 | 0.20 |
+| whole design | 367,876 | 5.30 | 1,178,242 | 16.35 |
 | SRAM macros | 22 | 2.93 | 66 | 3.82 |
 
 `rsc_ram` maps an array of more than 4,096 stored bits (data and parity) to SRAM macros and a smaller one to flops, unless its instance sets `MAPPING` to `"macro"`, which asks for macros at any size. `rsc_ram_macro` then picks the macro type and arrangement of least area from its table of macro areas. Words past the last full row of macros can go to flops, and in an array mapped on request so can the bits past the last full column of macros. The large build's decision memory is mapped on request, so each of its 16 banks of 33 words is one 64x64 macro with the data bits and a column of 33 parity flops. Its 16 macros take 0.81 mm^2, where the flops of the earlier tree took 140,963 cells (3.13 mm^2).
@@ -168,8 +168,8 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Bounded recovery, cycles from an abort, an AXI error response or a parity error to the completion write and the next descriptor fetch | a completion is written and the subsystem is ready again within 256 cycles | at most 163 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 99 of 99 proved, unbounded | `make formal` |
 | Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 17 in control logic and 13 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason | `make mutants` |
-| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | large build 6.487 ns, no failing path; small build 4.075 ns on an earlier tree | `make synth BUILD=large`, `make synth BUILD=small` |
-| Area, standard cells before buffering and SRAM macros | none set | large build 1,178,242 cells (16.35 mm^2) and 66 macros (3.82 mm^2); small build 393,093 cells (6.08 mm^2) and 22 macros (2.93 mm^2) on an earlier tree | `make synth BUILD=large`, `make synth BUILD=small` |
+| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | large build 6.487 ns, small build 5.136 ns, no failing path in either | `make synth BUILD=large`, `make synth BUILD=small` |
+| Area, standard cells before buffering and SRAM macros | none set | large build 1,178,242 cells (16.35 mm^2) and 66 macros (3.82 mm^2); small build 367,876 cells (5.30 mm^2) and 22 macros (2.93 mm^2) | `make synth BUILD=large`, `make synth BUILD=small` |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.9 % of lines (3,384 of 3,423), 98.2 % of branches (1,841 of 1,875); small 98.9 % of lines (3,387 of 3,423), 98.2 % of branches (1,841 of 1,875); 83 of the 83 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | 19 min 35 s on 8 cores, with 125 minutes of user and 11 minutes of system CPU time, while one unit layout finished beside it. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
 | Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | ten units pass: ingress, frame synchronizer, LLR store, QPP generator, iteration controller, metric manager, hard decision traceback, output calculation, output packer and AXI manager, worst setup slack 0.112 ns (LLR store, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The LLR store and the output packer were laid out before their read data was registered. The encoder misses hold by 0.086 ns at the fast corner, and the reliability update, the job engine and the register file have no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
