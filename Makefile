@@ -135,7 +135,8 @@ pnr:
 
 # Gate-level checks of the small build's netlist from make synth BUILD=small
 GATE_NETLIST ?= $(OUT)/synth/small/rsc_top.v
-GATE_TEST ?= desc_err
+GATE_TESTS ?= top_desc_err top_decode_single
+GATE_TEST_SECONDS ?= 3600
 GATE_OUT = $(OUT)/gate
 STDCELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 SRAM_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
@@ -156,7 +157,7 @@ gate-netlist:
 GATE_SIM_MEMORY_KB ?= 8388608
 GATE_SIM_JOBS ?= 3
 gate-sim: gate-netlist
-	@echo "gate-sim: Verilator, test top_$(GATE_TEST) with S=$(S_small), log $(GATE_OUT)/sim/compile.log"
+	@echo "gate-sim: Verilator with S=$(S_small), tests $(GATE_TESTS), log $(GATE_OUT)/sim/compile.log"
 	@mkdir -p $(GATE_OUT)/sim
 	ulimit -v $(GATE_SIM_MEMORY_KB); /usr/bin/time -v -o $(GATE_OUT)/sim/compile.time \
 		verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -DRSC_GATE_LEVEL \
@@ -168,16 +169,35 @@ gate-sim: gate-netlist
 		-f dv/models/models.f -f dv/gate/rsc_gate_tb.f > $(GATE_OUT)/sim/compile.log 2>&1 \
 		|| { tail -5 $(GATE_OUT)/sim/compile.log; echo "FAIL: gate-sim compile"; exit 1; }
 	@grep -E "Elapsed|Maximum resident" $(GATE_OUT)/sim/compile.time
-	@echo "gate-sim: running, log $(GATE_OUT)/sim/run.log"
-	/usr/bin/time -v -o $(GATE_OUT)/sim/run.time $(GATE_OUT)/sim/obj/Vrsc_tb_top +seed=1 +out=$(GATE_OUT)/sim \
-		+verilator+rand+reset+2 +verilator+seed+1 +test=$(GATE_TEST) > $(GATE_OUT)/sim/run.log 2>&1 \
-		|| { tail -5 $(GATE_OUT)/sim/run.log; echo "FAIL: gate-sim"; exit 1; }
-	@grep -E "Elapsed|Maximum resident" $(GATE_OUT)/sim/run.time
-	@! grep -E "FAIL|%Error|%Fatal" $(GATE_OUT)/sim/run.log || { echo "FAIL: gate-sim"; exit 1; }
-	@grep "^PASS" $(GATE_OUT)/sim/run.log || { echo "FAIL: gate-sim, no PASS line"; exit 1; }
-	@echo "PASS: gate-sim, top_$(GATE_TEST) on $(GATE_NETLIST)"
+	@failed=""; \
+	for test in $(GATE_TESTS); do \
+		# Take the plusargs of a small-build test from its list \
+		plusargs=$$(awk -v name=$$test '$$1 == name && $$4 ~ /small/ && $$6 == "-" \
+			{ $$1 = $$2 = $$3 = $$4 = $$5 = $$6 = ""; sub(/^ +/, ""); print }' dv/tests/top.list); \
+		if [ -z "$$plusargs" ]; then \
+			echo "FAIL: gate-sim $$test, no small-build test of that name in dv/tests/top.list"; \
+			failed="$$failed $$test"; continue; \
+		fi; \
+		\
+		# Run it in a fresh folder, so a model case writes its vectors for this seed \
+		out=$(GATE_OUT)/sim/$$test; \
+		rm -rf $$out; mkdir -p $$out; \
+		echo "gate-sim: running $$test ($$plusargs), seed $(SEED), log $$out/run.log"; \
+		if ! /usr/bin/time -v -o $$out/run.time timeout $(GATE_TEST_SECONDS) $(GATE_OUT)/sim/obj/Vrsc_tb_top \
+			+seed=$(SEED) +out=$$out +verilator+rand+reset+2 +verilator+seed+$(SEED) $$plusargs \
+			> $$out/run.log 2>&1; then \
+			tail -5 $$out/run.log; echo "FAIL: gate-sim $$test"; failed="$$failed $$test"; continue; \
+		fi; \
+		grep -E "Elapsed|Maximum resident" $$out/run.time; \
+		\
+		# Judge the log as make test does \
+		if grep -E "FAIL|%Error|%Fatal" $$out/run.log || ! grep "^PASS" $$out/run.log; then \
+			echo "FAIL: gate-sim $$test"; failed="$$failed $$test"; continue; \
+		fi; \
+		echo "PASS: gate-sim $$test on $(GATE_NETLIST)"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL: gate-sim,$$failed"; exit 1; fi
 
-# Icarus on the netlist with the PDK cell and SRAM models, every output known after reset
 gate-reset: gate-netlist
 	@test -d $(STDCELL_VERILOG) || { echo "FAIL: no IHP cell models at $(STDCELL_VERILOG)"; exit 1; }
 	@echo "gate-reset: Icarus from X, log $(GATE_OUT)/reset/run.log"

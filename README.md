@@ -46,7 +46,7 @@ You need GNU make, gcc and g++, Verilator 5.052 with `verilator_coverage`, slang
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which runs lint, test on both builds with coverage, elab, formal and mutants side by side, then coverage |
 
-`make gate-sim` runs the top-level test `top_desc_err` (`GATE_TEST=desc_err`, the test's `+test` value) in Verilator on the netlist of `make synth BUILD=small`. `syn/gate.tcl` replaces every standard cell by its function from the Liberty view and keeps the units as modules. Verilator cannot read the sequential UDPs of the IHP cell models, and an earlier `make gate-sim` that kept a module per cell was still in Verilator's module inlining step after 39 minutes on the netlist's 258,824 cell instances (the SISO engine's counted once). Only cells without a load are removed, which are the inverted flop states (IQN) of the Liberty view. The SRAM macros use the simulation models of RTL simulation in `dv/models/`. The testbench is the one of `make test`, built with `RSC_GATE_LEVEL` from `dv/gate/rsc_gate_tb.f` and with the same X handling (every register and memory starts from a random value). It leaves out the bound checkers of `dv/chk.f` and the extrinsic monitor, because they bind into the RTL hierarchy. The test still checks its completions, error log and counters against the expected values and each encoded frame against the testbench's reference encoder. A test that reads the RTL hierarchy, such as the parity tests, fails at gate level. The compile is held to 8 GB of virtual memory per process (`GATE_SIM_MEMORY_KB`) and three compiler jobs (`GATE_SIM_JOBS`). On this machine `syn/gate.tcl` took 3 min 37 s and 2.8 GB, the Verilator compile 29 min 51 s and 5.5 GB (about 25 minutes of it in Verilator itself and 5 minutes for the C++ at -O0), and the test 23 s for its 4,588 cycles, the same count as in RTL simulation.
+`make gate-sim` compiles the netlist of `make synth BUILD=small` once in Verilator and runs on it each top-level test named in `GATE_TESTS`, by default `top_desc_err` and `top_decode_single`, with that test's plusargs from `dv/tests/top.list` and the seed of `SEED`. `syn/gate.tcl` replaces every standard cell by its function from the Liberty view and keeps the units as modules. Verilator cannot read the sequential UDPs of the IHP cell models, and an earlier `make gate-sim` that kept a module per cell was still in Verilator's module inlining step after 39 minutes on the netlist's 258,824 cell instances (the SISO engine's counted once). Only cells without a load are removed, which are the inverted flop states (IQN) of the Liberty view. The SRAM macros use the simulation models of RTL simulation in `dv/models/`. The testbench is the one of `make test`, built with `RSC_GATE_LEVEL` from `dv/gate/rsc_gate_tb.f` and with the same X handling (every register and memory starts from a random value). It leaves out the bound checkers of `dv/chk.f` and the extrinsic monitor, because they bind into the RTL hierarchy. The tests still check their completions, error log and counters against the expected values and each encoded frame against the testbench's reference encoder. `top_decode_single` checks the status, iteration count, corrected bit count and data of its decode against the reference model, whose vectors the testbench writes into the test's folder under `build/gate/sim/`. A test that reads the RTL hierarchy, such as the parity tests, fails at gate level. Every test is run and reported, and the target fails when any of them fails. A test is stopped after `GATE_TEST_SECONDS` (3600 s unless you set it). The compile is held to 8 GB of virtual memory per process (`GATE_SIM_MEMORY_KB`) and three compiler jobs (`GATE_SIM_JOBS`). On this machine `syn/gate.tcl` took 3 min 37 s and 2.8 GB, the Verilator compile 29 min 51 s and 5.5 GB (about 25 minutes of it in Verilator itself and 5 minutes for the C++ at -O0), and `top_desc_err` 23 s for its 4,588 cycles, the same count as in RTL simulation.
 
 `make gate-reset` starts the same netlist from X in Icarus with the IHP cell and SRAM models and fails when any output port of `rsc_top` is X or Z in the 32 clocks after reset. Both take the netlist from `GATE_NETLIST`, by default `$(OUT)/synth/small/rsc_top.v`, and `make gate` runs both.
 
