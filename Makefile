@@ -190,7 +190,7 @@ gate-sim: gate-netlist
 		fi; \
 		grep -E "Elapsed|Maximum resident" $$out/run.time; \
 		\
-		# Judge the log as make test does \
+		# Fail on an error line or a missing PASS line \
 		if grep -E "FAIL|%Error|%Fatal" $$out/run.log || ! grep "^PASS" $$out/run.log; then \
 			echo "FAIL: gate-sim $$test"; failed="$$failed $$test"; continue; \
 		fi; \
@@ -198,6 +198,7 @@ gate-sim: gate-netlist
 	done; \
 	if [ -n "$$failed" ]; then echo "FAIL: gate-sim,$$failed"; exit 1; fi
 
+# Icarus on the netlist with the PDK cell and SRAM models, every output known after reset
 gate-reset: gate-netlist
 	@test -d $(STDCELL_VERILOG) || { echo "FAIL: no IHP cell models at $(STDCELL_VERILOG)"; exit 1; }
 	@echo "gate-reset: Icarus from X, log $(GATE_OUT)/reset/run.log"
