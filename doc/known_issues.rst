@@ -86,9 +86,6 @@ Implementation and sign-off
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
-   * - The gate-level runs of ``make gate`` are from an earlier tree.
-     - The small build of this tree was synthesized and timed again (``make synth BUILD=small``), but ``make gate-sim``
-       and ``make gate-reset`` have not yet been run on its netlist.
    * - The CI time on a 2-core machine is estimated, not measured.
      - ``bash .ci/run`` took 19 min 35 s on 8 cores with 136 minutes of CPU time, so it is estimated at about 70
        minutes on 2 cores (README, section Results). The C++ builds of the testbenches take about half of the test
@@ -139,8 +136,9 @@ Implementation and sign-off
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point
        (576 and 672 in those rows) depends on ``--workers``, which the commands leave at the machine's core count.
    * - The gate-level testbench of ``make gate-sim`` has no bound checkers and no extrinsic monitor, and only
-       ``top_desc_err`` has been run on the netlist.
-     - Both bind into the RTL hierarchy, which the netlist does not have. The test checks its completions, error log,
-       counters and encoded frames as in RTL simulation, but no assertion watches the units. The parity tests,
+       ``top_desc_err`` and ``top_decode_single`` are run on the netlist.
+     - Both bind into the RTL hierarchy, which the netlist does not have. The tests check their completions, error
+       log, counters, decoded data and encoded frames as in RTL simulation, but no assertion watches the units. The
+       other top-level tests have not been run at gate level. The parity tests,
        ``top_abort_iters``, ``top_cover_abort_outer`` and ``top_cover_i2o_parity`` read the RTL hierarchy and fail when
        you run them at gate level, and a model case run there has no extrinsic trace check.

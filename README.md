@@ -46,7 +46,7 @@ You need GNU make, gcc and g++, Verilator 5.052 with `verilator_coverage`, slang
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which runs lint, test on both builds with coverage, elab, formal and mutants side by side, then coverage |
 
-`make gate-sim` compiles the netlist of `make synth BUILD=small` once in Verilator and runs on it each top-level test named in `GATE_TESTS`, by default `top_desc_err` and `top_decode_single`, with that test's plusargs from `dv/tests/top.list` and the seed of `SEED`. `syn/gate.tcl` replaces every standard cell by its function from the Liberty view and keeps the units as modules. Verilator cannot read the sequential UDPs of the IHP cell models, and an earlier `make gate-sim` that kept a module per cell was still in Verilator's module inlining step after 39 minutes on the netlist's 258,824 cell instances (the SISO engine's counted once). Only cells without a load are removed, which are the inverted flop states (IQN) of the Liberty view. The SRAM macros use the simulation models of RTL simulation in `dv/models/`. The testbench is the one of `make test`, built with `RSC_GATE_LEVEL` from `dv/gate/rsc_gate_tb.f` and with the same X handling (every register and memory starts from a random value). It leaves out the bound checkers of `dv/chk.f` and the extrinsic monitor, because they bind into the RTL hierarchy. The tests still check their completions, error log and counters against the expected values and each encoded frame against the testbench's reference encoder. `top_decode_single` checks the status, iteration count, corrected bit count and data of its decode against the reference model, whose vectors the testbench writes into the test's folder under `build/gate/sim/`. A test that reads the RTL hierarchy, such as the parity tests, fails at gate level. Every test is run and reported, and the target fails when any of them fails. A test is stopped after `GATE_TEST_SECONDS` (3600 s unless you set it). The compile is held to 8 GB of virtual memory per process (`GATE_SIM_MEMORY_KB`) and three compiler jobs (`GATE_SIM_JOBS`). On this machine `syn/gate.tcl` took 3 min 37 s and 2.8 GB, the Verilator compile 29 min 51 s and 5.5 GB (about 25 minutes of it in Verilator itself and 5 minutes for the C++ at -O0), and `top_desc_err` 23 s for its 4,588 cycles, the same count as in RTL simulation.
+`make gate-sim` compiles the netlist of `make synth BUILD=small` once in Verilator and runs on it each top-level test named in `GATE_TESTS`, by default `top_desc_err` and `top_decode_single`, with that test's plusargs from `dv/tests/top.list` and the seed of `SEED`. `syn/gate.tcl` replaces every standard cell by its function from the Liberty view and keeps the units as modules. Verilator cannot read the sequential UDPs of the IHP cell models, and an earlier `make gate-sim` that kept a module per cell was still in Verilator's module inlining step after 39 minutes on the netlist's 258,824 cell instances (the SISO engine's counted once). Only cells without a load are removed, which are the inverted flop states (IQN) of the Liberty view. The SRAM macros use the simulation models of RTL simulation in `dv/models/`. The testbench is the one of `make test`, built with `RSC_GATE_LEVEL` from `dv/gate/rsc_gate_tb.f` and with the same X handling (every register and memory starts from a random value). It leaves out the bound checkers of `dv/chk.f` and the extrinsic monitor, because they bind into the RTL hierarchy. The tests still check their completions, error log and counters against the expected values and each encoded frame against the testbench's reference encoder. `top_decode_single` checks the status, iteration count, corrected bit count and data of its decode against the reference model, whose vectors the testbench writes into the test's folder under `build/gate/sim/`. A test that reads the RTL hierarchy, such as the parity tests, fails at gate level. Every test is run and reported, and the target fails when any of them fails. A test is stopped after `GATE_TEST_SECONDS` (3600 s unless you set it). The compile is held to 8 GB of virtual memory per process (`GATE_SIM_MEMORY_KB`) and three compiler jobs (`GATE_SIM_JOBS`). On a loaded 8-core machine `syn/gate.tcl` took 2 min 49 s and 2.3 GB, the Verilator compile 29 min 11 s and 4.8 GB (about 23 minutes of it in Verilator itself and 6 minutes for the C++ at -O0), `top_desc_err` 22 s for its 4,518 cycles and `top_decode_single` 87 s for its 18,065 cycles, the same counts as in RTL simulation.
 
 `make gate-reset` starts the same netlist from X in Icarus with the IHP cell and SRAM models and fails when any output port of `rsc_top` is X or Z in the 32 clocks after reset. Both take the netlist from `GATE_NETLIST`, by default `$(OUT)/synth/small/rsc_top.v`, and `make gate` runs both.
 
@@ -173,8 +173,8 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.9 % of lines (3,384 of 3,423), 98.2 % of branches (1,841 of 1,875); small 98.9 % of lines (3,387 of 3,423), 98.2 % of branches (1,841 of 1,875); 83 of the 83 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | 19 min 35 s on 8 cores, with 125 minutes of user and 11 minutes of system CPU time, while one unit layout finished beside it. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
 | Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | ten units pass: ingress, frame synchronizer, LLR store, QPP generator, iteration controller, metric manager, hard decision traceback, output calculation, output packer and AXI manager, worst setup slack 0.112 ns (LLR store, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The LLR store and the output packer were laid out before their read data was registered. The encoder misses hold by 0.086 ns at the fast corner, and the reliability update, the job engine and the register file have no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
-| Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` passes in Verilator (4,588 cycles), no bound checkers or extrinsic monitor, see known issues, on an earlier tree | `make synth BUILD=small`, then `make gate-sim` |
-| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known, on an earlier tree | `make synth BUILD=small`, then `make gate-reset` |
+| Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles, checked against the reference model) pass in Verilator, each in its RTL cycle count, without bound checkers, extrinsic monitor or extrinsic trace check (see known issues) | `make synth BUILD=small`, then `make gate-sim` |
+| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
 ## Known issues
 
