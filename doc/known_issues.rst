@@ -90,12 +90,15 @@ Implementation and sign-off
      - ``bash .ci/run`` took 19 min 35 s on 8 cores with 136 minutes of CPU time, so it is estimated at about 70
        minutes on 2 cores (README, section Results). The C++ builds of the testbenches take about half of the test
        step's CPU time, the simulations a fifth and the reference model's vector generation a sixth.
-   * - The main initial block of the top-level testbench compiles to one C++ function of 410,000 lines (29.6 MB),
-       because Verilator inlines every task into its caller.
-     - It is the longest single compile of CI (two to three minutes at ``-O0``) and it stays at ``-O0``, because GCC
-       at ``-O1`` was stopped after half an hour on it. The register file testbench has three such files of
-       4.8 to 9.5 MB. Marking the testbench's larger tasks ``/*verilator no_inline_task*/`` would keep them as
-       functions of their own and has not been tried.
+   * - The main initial block of the top-level testbench compiles to one C++ file of 40 MB, because Verilator inlines
+       every task into its caller.
+     - It is the longest single compile of CI (two to seven minutes at ``-O0`` on a loaded 8-core machine) and it
+       stays at ``-O0``, because GCC at ``-O1`` was stopped after half an hour on it. The register file testbench has
+       three such files of up to 6.9 MB. Marking the larger tasks ``/*verilator no_inline_task*/`` was tried. It took
+       the largest file to about 1 MB, every file to ``-O1`` and the top-level compile to about half its time, and 27
+       compared tests gave the same logs. It was not adopted, because Verilator then stops on ``IMPURE`` for every
+       task that uses a testbench variable, and its manual warns that a simulation with that warning waived may
+       differ from other simulators.
    * - The encoder's layout misses hold by 0.086 ns at the fast corner.
      - ``make pnr DESIGN=rsc_encoder_pnr`` (940 um die, placement density 0.4, more of Metal2 and Metal3 left free in
        global routing) routes every net with no router DRC violation and meets setup with 0.086 ns at the slow corner
