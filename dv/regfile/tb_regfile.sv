@@ -148,6 +148,12 @@ module tb_regfile #(
                               input logic [3:0] strobe, output logic [31:0] rdata,
                               output bit slverr);
     @(negedge clk);
+    apb_phases(write, address, data, strobe, rdata, slverr);
+  endtask
+
+  // Drive the setup and access phases, from a falling edge
+  task automatic apb_phases(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] rdata, output bit slverr);
     apb_psel = 1'b1;
     apb_penable = 1'b0;
     apb_pwrite = write;
@@ -1567,22 +1573,7 @@ module tb_regfile #(
   task automatic apb_at(input bit write, input logic [11:0] address, input logic [31:0] data,
                         input longint unsigned setup_edge, output logic [31:0] rdata, output bit slverr);
     wait_negedge(setup_edge, $sformatf("APB setup at 0x%03h", address));
-    apb_psel = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite = write;
-    apb_paddr = address;
-    apb_pwdata = data;
-    apb_pstrb = write ? 4'hF : 4'h0;
-    @(negedge clk);
-    apb_penable = 1'b1;
-    @(posedge clk);
-    check(apb_pready === 1'b1, $sformatf("pready high in the access phase at 0x%03h", address));
-    rdata  = apb_prdata;
-    slverr = apb_pslverr;
-    #1;
-    apb_psel = 1'b0;
-    apb_penable = 1'b0;
-    apb_pwrite = 1'b0;
+    apb_phases(write, address, data, write ? 4'hF : 4'h0, rdata, slverr);
   endtask
 
   task automatic error_entry_at(int number, longint unsigned edge_number);
