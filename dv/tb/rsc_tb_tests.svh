@@ -1275,6 +1275,7 @@ endtask
 `include "rsc_tb_cover_tests.svh"
 `include "rsc_tb_closure_tests.svh"
 `include "rsc_tb_random.svh"
+`include "rsc_tb_random_err.svh"
 `include "rsc_tb_parity_tests.svh"
 `include "rsc_tb_slot_tests.svh"
 
@@ -1305,6 +1306,7 @@ task automatic run_test(string name);
     "axi_outstanding": test_axi_outstanding();
     "throughput_gen": test_throughput_gen();
     "random": test_random();
+    "random_err": test_random_err();
     "slot_case": test_slot_case();
     "commit_during_derive": test_commit_during_derive();
     "abort_during_start": test_abort_during_start();
