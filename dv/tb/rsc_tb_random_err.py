@@ -25,11 +25,13 @@ FAULT_BUS_DESC = 4
 FAULT_BUS_READ = 5
 FAULT_BUS_WRITE = 6
 FAULT_BUS_CPL = 7
+FAULT_ABORT_IDLE = 8
 
 FAULT_NAMES = {FAULT_NONE: "none", FAULT_ABORT: "abort", FAULT_ABORT_QUEUED: "abort while queued",
                FAULT_DESC: "descriptor error", FAULT_BUS_DESC: "error response on the descriptor read",
                FAULT_BUS_READ: "error response on a data read", FAULT_BUS_WRITE: "error response on a data write",
-               FAULT_BUS_CPL: "error response on the completion write"}
+               FAULT_BUS_CPL: "error response on the completion write",
+               FAULT_ABORT_IDLE: "ABORT write without VALID or naming the job before"}
 
 # Descriptor checks of the error log
 DESC_OPCODE = 1
@@ -84,9 +86,9 @@ def draw_memory(rng):
 def draw_fault(rng, opcode, spare, words, uncertain):
     """Fault of one job and its three parameters, and how the job takes a frame: 0 never, 1 always, 2 maybe."""
     decode_job = opcode == OP_DECODE
-    kinds = [FAULT_NONE, FAULT_ABORT, FAULT_ABORT_QUEUED, FAULT_DESC, FAULT_BUS_DESC,
+    kinds = [FAULT_NONE, FAULT_ABORT, FAULT_ABORT_QUEUED, FAULT_ABORT_IDLE, FAULT_DESC, FAULT_BUS_DESC,
              FAULT_BUS_WRITE if decode_job else FAULT_BUS_READ, FAULT_BUS_CPL]
-    weights = [0.32, 0.17, 0.07, 0.14, 0.08, 0.12, 0.10]
+    weights = [0.28, 0.16, 0.07, 0.05, 0.14, 0.08, 0.12, 0.10]
     while True:
         fault = int(rng.choice(kinds, p=weights))
         if decode_job and fault in (FAULT_ABORT, FAULT_ABORT_QUEUED) and uncertain >= UNCERTAIN_MAX:
@@ -118,6 +120,10 @@ def draw_fault(rng, opcode, spare, words, uncertain):
             params[1] = int(rng.choice([s for s, role in spare.items() if role != "odd"]))
         else:
             params[1] = int(rng.choice([s for s, role in spare.items() if role == "odd"]))
+    elif fault == FAULT_ABORT_QUEUED:
+        params[0] = int(rng.integers(0, 200))
+    elif fault == FAULT_ABORT_IDLE:
+        params[1] = int(rng.integers(0, 2))
     elif fault in (FAULT_BUS_DESC, FAULT_BUS_CPL):
         params[0] = int(rng.choice([RESP_SLVERR, RESP_DECERR]))
     elif fault in (FAULT_BUS_READ, FAULT_BUS_WRITE):
@@ -211,7 +217,7 @@ def draw_phase(rng, engines, folder, number, draw_seed, work_left):
         work += cost
         job["fault"], job["params"], job["takes"] = draw_fault(rng, job["opcode"], spare, words, uncertain)
         uncertain += job["takes"] == 2
-        if job["fault"] == FAULT_ABORT:
+        if job["fault"] in (FAULT_ABORT, FAULT_ABORT_IDLE):
             roll = rng.random()
             if roll < 0.3:
                 job["params"][0] = int(rng.integers(0, 61))

@@ -27,6 +27,7 @@ localparam int unsigned FAULT_BUS_DESC = 4;
 localparam int unsigned FAULT_BUS_READ = 5;
 localparam int unsigned FAULT_BUS_WRITE = 6;
 localparam int unsigned FAULT_BUS_CPL = 7;
+localparam int unsigned FAULT_ABORT_IDLE = 8;
 
 localparam int unsigned SPARE_INVALID = 1;
 localparam int unsigned SPARE_ODD = 2;
@@ -253,6 +254,9 @@ function automatic void err_resolve(int unsigned serial, completion_rec_t rec);
         err_events.push_back('{serial, err_abort_cycle[serial], "abort"});
       end
     end
+    FAULT_ABORT_IDLE: begin
+      if (rec.status == ST_ABORTED) fail($sformatf("%s: aborted by an ABORT write without VALID or naming another job", who));
+    end
     default: ;
   endcase
 
@@ -376,15 +380,33 @@ task automatic err_reap(int unsigned count, longint unsigned limit = 3_000_000);
   end
 endtask
 
-task automatic err_abort_thread(int unsigned serial, int unsigned delay, bit queued);
-  if (!queued) begin
+// Write the drawn ABORT: after the job's fetch, while it is queued behind the job before it, or one that must
+// have no effect
+task automatic err_abort_thread(int unsigned serial, int unsigned fault, int unsigned delay, int unsigned variant,
+                                bit behind);
+  int unsigned index = jobs[serial].index;
+  if (fault == FAULT_ABORT_QUEUED) begin
+    if (behind) begin
+      wait_fetch(serial - 1);
+      wait_cycles(delay);
+    end
+  end else begin
     wait_fetch(serial);
     wait_cycles(delay);
   end
-  abort_job(jobs[serial].index);
-  err_abort_cycle[serial] = cycle - 1;
-  note($sformatf("ABORT of job %0d written%s", jobs[serial].index,
-                 queued ? " while it was queued" : $sformatf(", %0d cycles after its fetch", delay)));
+  if (fault == FAULT_ABORT_IDLE && variant == 0) begin
+    abort_job(index, 1'b0);
+    note($sformatf("ABORT of job %0d without VALID written %0d cycles after its fetch", index, delay));
+  end else if (fault == FAULT_ABORT_IDLE) begin
+    index = (index + (1 << sq_log2) - 1) % (1 << sq_log2);
+    abort_job(index);
+    note($sformatf("ABORT of job %0d written %0d cycles after the fetch of job %0d", index, delay, jobs[serial].index));
+  end else begin
+    abort_job(index);
+    err_abort_cycle[serial] = cycle - 1;
+    if (fault == FAULT_ABORT_QUEUED) note($sformatf("ABORT of job %0d written while it was queued", index));
+    else note($sformatf("ABORT of job %0d written %0d cycles after its fetch", index, delay));
+  end
   err_threads--;
 endtask
 
@@ -411,6 +433,22 @@ task automatic err_commit_thread(int unsigned slots_q[$], int unsigned delays_q[
   err_threads--;
 endtask
 
+// A whole frame without the error flag, bit for bit
+function automatic bit err_same_frame(int unsigned index, bit expected[$]);
+  if (sink.frame_error[index] || sink.frame_length(index) != expected.size()) return 1'b0;
+  foreach (expected[i]) if (sink.frame_bit(index, i) != expected[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
+// A frame cut short by an end beat, the bits before it a prefix of the expected frame
+function automatic bit err_ended_frame(int unsigned index, bit expected[$]);
+  int unsigned length = sink.frame_length(index);
+  if (!sink.frame_error[index] || length == 0 || length > expected.size()) return 1'b0;
+  if (sink.frame_bit(index, length - 1) != 1'b0) return 1'b0;
+  for (int unsigned b = 0; b + 1 < length; b++) if (sink.frame_bit(index, b) != expected[b]) return 1'b0;
+  return 1'b1;
+endfunction
+
 // Frames of the group's ENCODE jobs, in order, by how each job completed
 task automatic err_check_frames(int unsigned serials[$]);
   bit frame[$];
@@ -423,26 +461,23 @@ task automatic err_check_frames(int unsigned serials[$]);
     if (jobs[serial].status == ST_OK) begin
       check_frame(err_sink_next, frame, 1'b0, what);
       err_sink_next++;
-    end else if (err_sink_next < sink.frames() && sink.frame_error[err_sink_next]) begin
-      int unsigned length = sink.frame_length(err_sink_next);
-      int unsigned wrong = 0;
-      for (int unsigned b = 0; b + 1 < length && b < frame.size(); b++)
-        if (sink.frame_bit(err_sink_next, b) != frame[b]) wrong++;
-      if (length > frame.size()) fail($sformatf("%s: aborted frame of %0d beats, the frame has %0d bits", what, length,
-                                                frame.size()));
-      if (sink.frame_bit(err_sink_next, length - 1) != 1'b0) fail($sformatf("%s: end beat with tdata 1", what));
-      if (wrong != 0) fail($sformatf("%s: %0d of the bits sent before the abort differ from the frame", what, wrong));
-      note($sformatf("%s: aborted after %0d code bits, ended with an end beat", what, length - 1));
+    end else if (err_sink_next < sink.frames() && err_ended_frame(err_sink_next, frame)) begin
+      note($sformatf("%s: aborted after %0d code bits, ended with an end beat", what,
+                     sink.frame_length(err_sink_next) - 1));
       err_sink_next++;
-    end else if (err_sink_next < sink.frames() && sink.frame_length(err_sink_next) == frame.size()) begin
-      check_frame(err_sink_next, frame, 1'b0, {what, ", aborted after its last beat"});
+    end else if (err_sink_next < sink.frames() && err_same_frame(err_sink_next, frame)) begin
+      note($sformatf("%s: aborted after its last beat, frame %0d complete", what, err_sink_next));
       err_sink_next++;
     end else begin
       note($sformatf("%s: aborted before its first beat", what));
     end
   end
-  if (sink.frames() != err_sink_next)
+  if (sink.frames() != err_sink_next) begin
     fail($sformatf("%0d modulator frames, the group's ENCODE jobs account for %0d", sink.frames(), err_sink_next));
+    for (int unsigned f = err_sink_next; f < sink.frames(); f++)
+      note($sformatf("frame %0d not accounted for: %0d beats, tuser %0d", f, sink.frame_length(f), sink.frame_error[f]));
+    err_sink_next = sink.frames();
+  end
 endtask
 
 // Error log entries of the group, the first four kept and the rest dropped
@@ -674,10 +709,11 @@ task automatic random_err_phase(string folder);
     foreach (serials[i]) begin
       automatic int unsigned serial = serials[i];
       automatic err_line_t line = err_info[serial];
-      if (line.f[EF_FAULT] == FAULT_ABORT || line.f[EF_FAULT] == FAULT_ABORT_QUEUED) begin
+      automatic bit behind = i != 0;
+      if (line.f[EF_FAULT] inside {FAULT_ABORT, FAULT_ABORT_QUEUED, FAULT_ABORT_IDLE}) begin
         err_threads++;
         fork
-          err_abort_thread(serial, line.f[EF_PARAM], line.f[EF_FAULT] == FAULT_ABORT_QUEUED);
+          err_abort_thread(serial, line.f[EF_FAULT], line.f[EF_PARAM], line.f[EF_PARAM+1], behind);
         join_none
       end
     end
