@@ -110,14 +110,15 @@ Test                            What it checks
 ``top_random_err``              ``dv/tb/rsc_tb_random_err.py`` draws configurations as above, with one to three slots
                                 and the rest left uncommitted, not valid or with ``S`` not dividing ``N``, and three to
                                 eight jobs. Each job may get an abort at a drawn delay after its fetch or while it is
-                                queued, an error response to its descriptor read, a data read, a data write in a drawn
-                                pass or its completion write, or a field that a descriptor check refuses. Each group of
-                                jobs gets its own memory latency and ready and valid rates, and slots other than the
-                                receive slot are committed again while jobs run. Where an abort lands near a boundary
-                                that the testbench sees only within a few cycles, either outcome is accepted and the log
-                                says which happened. Each DECODE job is compared with the model's decode of the frame it
-                                took, which an abort before dispatch leaves to the next one. The error log, the
-                                interrupts, the counters, the halt and its release and the recovery bound are checked
+                                queued, an ``ABORT`` write that must have no effect, an error response to its descriptor
+                                read, a data read, a data write in a drawn pass or its completion write, or a field that
+                                a descriptor check refuses. Each group of jobs gets its own memory latency and ready and
+                                valid rates, and slots other than the receive slot are committed again while jobs run.
+                                Where an abort lands within a few cycles of a boundary that the testbench cannot place
+                                more exactly, either outcome is accepted and the log says which happened. Each DECODE
+                                job is compared with the model's decode of the frame it took, which an abort before
+                                dispatch leaves to the next one. The error log, the interrupts, the counters, the halt
+                                and its release, the modulator frames and the recovery bound are checked
 ``top_slot_crc_alternate``      Four slots with the same ``N`` at rates 1/2, 2/3, 3/4 and 4/5, with CRC-16, CRC-24, CRC-32
                                 and none, each with its own scale and rule, and ``POLY`` bits set above ``L``. Sixteen
                                 DECODE and ENCODE jobs are posted at once so that consecutive jobs never share a CRC
