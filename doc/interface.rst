@@ -415,6 +415,11 @@ Source  Name           ``CODE``                                                 
                        trellis, 7 alignment, 8 frame slot or generation)
 ======  =============  ============================================================  ==============================
 
+When several descriptor checks fail, the entry names the lowest code. Code 8 is checked last, when the frame record of a
+DECODE job that passed checks 1 to 7 arrives, so a job that fails one of checks 1 to 7 leaves the frame for the next
+DECODE job. A DECODE job that names a slot other than ``RX_SLOT`` either fails one of checks 1 to 7 or completes with code
+8 and releases the frame.
+
 A ``PARITY`` entry names word ``a`` of bank ``b`` in buffer ``x`` of the memory in ``CODE``. ``W`` is ``N / S``, and
 ``v`` and ``f(s)`` are the punctured sequence and the first kept index of step ``s`` (Decoding algorithm document,
 section Puncturing).
@@ -533,6 +538,11 @@ start) when the abort took effect:
 * After dispatch the decoder stops and the frame is released. ``sync_valid`` is 1 and ``sync_offset``, ``inverted`` and
   ``flywheel`` describe the frame, and ``iters_used`` follows the rule above.
 
+A DECODE job that completes with PARITY, or with BUS_ERR on a data transfer, was dispatched, so it releases its frame as
+an aborted job does after dispatch, with the same sync fields. A job whose descriptor fetch receives an error response
+takes no frame. The ``corrected_bits`` of a job that stops early count the last completed inner half, as for any DECODE
+job (Decoding algorithm document, section Stopping), and are 0 when no inner half completed.
+
 Job start
 ~~~~~~~~~
 
@@ -560,8 +570,10 @@ Event                            Outcome
 ===============================  ================================================================================
 ``ABORT`` write                  the job in flight stops and completes with ABORTED when ``VALID`` is 1,
                                  ``SQ_INDEX`` equals its submission index and its completion write has not
-                                 started. Otherwise the write has no effect. Close to the start of the
-                                 completion write the order is free (see Concurrent requests)
+                                 started. Otherwise the write has no effect. A job is in flight from its
+                                 descriptor read request until its completion write receives its response.
+                                 Close to the start of the descriptor read and of the completion write the
+                                 order is free (see Concurrent requests)
 AXI error on a job transfer      the job stops and completes with BUS_ERR, and an error log entry is made.
                                  Outstanding transfers are drained, never abandoned
 AXI error on a descriptor fetch  the job completes with BUS_ERR and tag 0
@@ -629,6 +641,9 @@ write as a commit or a job ends          decided on the setup cycle, as describe
 ``ABORT`` during the completion write    no effect. The job completes with the status it already had
 two ``ABORT`` writes for one job         the first stops the job and the second has no effect. One completion,
                                          with ABORTED, is written
+``ABORT`` as its descriptor read starts  the order is free when the access cycle is one of the four cycles
+                                         before the first cycle of ``m_axi_arvalid`` for the job's descriptor.
+                                         An abort in a later cycle stops the job
 ``ABORT`` of a job not yet fetched       no effect. An abort is not remembered, so that job runs when fetched
 ``ABORT`` with no job in flight          no effect
 ``TABLE_COMMIT`` while a job runs        the commit stays pending until no job is in flight. A job fetched

@@ -301,6 +301,8 @@ receive settings written while receiving        Register access           ``regf
                                                 requests                  ``ctrl_errors``
 ``ABORT`` before or after a job's dispatch      Job start, Concurrent     ``top_abort_during_start``, ``top_cover_abort``,
                                                 requests                  ``ctrl_crc_derive``
+``ABORT`` as its descriptor read starts         Errors, Concurrent        ``top_random_err``
+                                                requests
 two ``ABORT`` writes for one job                Concurrent requests       ``top_abort_twice``
 ``ABORT`` of a job not yet fetched              Concurrent requests       ``top_abort``, ``top_abort_twice``
 ``ABORT`` with no job in flight                 Concurrent requests       ``top_reg_reset``, ``ctrl_errors``
