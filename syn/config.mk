@@ -132,6 +132,10 @@ DIE_SIDE_rsc_iter_ctrl_pnr = 1700
 # track apart on Metal2 and Metal3, which needs about 640 um. Its cells then set the die: the
 # 13,821 cells (0.264 mm^2) of a plain Yosys mapping fill 36 % of the core of a 900 um die.
 DIE_SIDE_rsc_job_engine_pnr = 900
+# At a density of 0.6 its first detailed routing pass ended with 39,242 violations, most of them
+# Metal2 shorts and spacing, so it gets the output packer's density and layer settings.
+PLACE_DENSITY_rsc_job_engine_pnr = 0.4
+GRT_LAYER_ADJUSTMENT_rsc_job_engine_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 ifeq ($(DESIGN_NAME),rsc_job_engine_pnr)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
