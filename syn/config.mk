@@ -114,13 +114,6 @@ GRT_LAYER_ADJUSTMENT_rsc_encoder_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 
 # after detailed routing, so the encoder gets 0.3 ns of hold margin.
 HOLD_SLACK_MARGIN_rsc_encoder_pnr = 0.3
 
-# The reliability update's stages take their inputs from the stages of other states, and two runs
-# at the default utilization and density were still in detailed routing after an hour. It gets a
-# sparser core and the output packer's layer settings.
-CORE_UTILIZATION_rsc_rtu_pnr = 25
-PLACE_DENSITY_rsc_rtu_pnr = 0.4
-GRT_LAYER_ADJUSTMENT_rsc_rtu_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
-
 # At S = 2 the iteration controller's 12 macros stood in three columns with 40 um channels on a
 # 1,620 um die, where global routing ended with 8,225 overflows between the columns and along the
 # bottom edge. With a band of cells at least 146 um wide in front of every macro, a 117 um spine
