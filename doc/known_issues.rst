@@ -111,8 +111,11 @@ Implementation and sign-off
    * - The reliability update has no finished layout.
      - ``make pnr DESIGN=rsc_rtu_pnr`` (4 of the 32 stages of each row) was stopped in detailed routing after an hour,
        with 7,215 violations after its second pass, to give the machine to the units that this tree changed. An
-       earlier run had also not finished detailed routing. Each bit of ``xchg_delta`` and ``xchg_win`` drives every
-       stage of its state, which crowds the routing around those nets.
+       earlier run had also not finished detailed routing. Both ran at the default utilization of 35 % and placement
+       density of 0.6, where the output packer, the encoder and the job engine also started detailed routing with
+       many Metal2 shorts. Each bit of ``xchg_delta`` and ``xchg_win`` drives every stage of its state, which crowds
+       the routing around those nets. A third run, with a sparser core and more of Metal2 and Metal3 held back in
+       global routing, has not been made.
    * - The LLR store and the output packer have not been laid out since their read data was registered.
      - Both passed ``make pnr`` on an earlier tree (README, section Layout). The LLR store now registers its read data
        and parity result, and the output packer its decision words with their parity and compare, one clock after the
