@@ -292,3 +292,86 @@ task automatic test_rx_slot_commit();
   for (int i = 0; i < 2; i++)
     expect_error(ERR_SRC_DESC, DESC_CODE_FRAME, jobs[serial+i].index, SQ_BASE + 64'(32 * jobs[serial+i].index));
 endtask
+
+// MARKER_LO and MARKER_HI rewritten while an ENCODE job streams, then a second ENCODE job
+localparam logic [63:0] ENCODE_MARKER_EARLY = 64'hA5C3_0F96_1E2D_3C4B;
+localparam logic [63:0] ENCODE_MARKER_LATE = 64'h6B1D_E247_88F0_0C35;
+localparam int unsigned ENCODE_MARKER_READ_LATENCY = 120;
+
+longint unsigned marker_write_edge;
+longint unsigned mod_first_valid;
+bit mod_valid_seen;
+
+always @(posedge clk) begin
+  if (rst_n && apb_psel && apb_penable && apb_pready && apb_pwrite &&
+      (apb_paddr == REG_MARKER_LO || apb_paddr == REG_MARKER_HI))
+    marker_write_edge <= cycle;
+  if (rst_n && m_mod_tvalid && !mod_valid_seen) begin
+    mod_valid_seen  <= 1'b1;
+    mod_first_valid <= cycle;
+  end
+end
+
+task automatic test_encode_marker_write();
+  slot_t cfg = make_slot(512, 1, 16'h3, 1);
+  logic [63:0] first_words[$];
+  logic [63:0] second_words[$];
+  logic [63:0] final_marker = {ENCODE_MARKER_LATE[63:32], ENCODE_MARKER_EARLY[31:0]};
+  bit frame[$];
+  job_t job;
+  int unsigned serial;
+  int unsigned frames_before;
+  int unsigned base;
+  int unsigned length = MARKER_LEN + kept_bits(512, 1, 16'h3);
+
+  bring_up(cfg);
+  fast_memory();
+  mem.read_latency = ENCODE_MARKER_READ_LATENCY;
+  sink.ready_pct = 50;
+
+  note("two ENCODE jobs posted together, marker rewritten while the first one runs");
+  serial = jobs.size();
+  frames_before = sink.frames();
+  base = sink.bits.size();
+  mod_valid_seen = 1'b0;
+  job = encode_job(first_words);
+  post(job, 1'b0);
+  job = encode_job(second_words);
+  post(job);
+
+  // Write the whole marker once the first data read shows that the job has started
+  wait_fetch(serial);
+  while (!(m_axi_arvalid && m_axi_arid == 4'd1)) @(posedge clk);
+  note($sformatf("first data read %0d cycles after the descriptor fetch", cycle - jobs[serial].fetch_cycle));
+  wait_cycles(4);
+  reg_write(REG_MARKER_LO, ENCODE_MARKER_EARLY[31:0]);
+  reg_write(REG_MARKER_HI, ENCODE_MARKER_EARLY[63:32]);
+  if (mod_valid_seen && mod_first_valid <= marker_write_edge)
+    fail("the first beat came before the marker write, the case is not reached");
+  else note($sformatf("marker 0x%016h written before the first beat", ENCODE_MARKER_EARLY));
+
+  // Rewrite one half while the marker is sent and the other in mid-frame
+  while (sink.bits.size() < base + MARKER_LEN / 2) @(posedge clk);
+  reg_write(REG_MARKER_HI, ENCODE_MARKER_LATE[63:32]);
+  note($sformatf("MARKER_HI written after %0d bits of the frame", sink.bits.size() - base));
+  while (sink.bits.size() < base + length / 2) @(posedge clk);
+  reg_write(REG_MARKER_LO, ENCODE_MARKER_EARLY[31:0] ^ 32'hFFFF_0000);
+  reg_write(REG_MARKER_LO, final_marker[31:0]);
+  note($sformatf("MARKER_LO written twice after %0d bits of the frame", sink.bits.size() - base));
+  if (sink.frames() != frames_before)
+    fail("the first frame ended before the last marker write, the case is not reached");
+  reg_expect(REG_MARKER_LO, final_marker[31:0], '1, "MARKER_LO after the writes");
+  reg_expect(REG_MARKER_HI, final_marker[63:32], '1, "MARKER_HI after the writes");
+
+  reap(2);
+  if (marker_write_edge >= jobs[serial+1].fetch_cycle)
+    fail("the second job was fetched before the last marker write, the case is not reached");
+  if (sink.frames() != frames_before + 2)
+    fail($sformatf("%0d modulator frames for two ENCODE jobs", sink.frames() - frames_before));
+
+  // Check the first frame with the marker of its start and the second with the last one written
+  encode_frame(slots[0], first_words, outer_rows, 2, inner_rows, 1, TB_MARKER, frame);
+  check_frame(frames_before, frame, 1'b0, "ENCODE job with the marker rewritten while it runs");
+  encode_frame(slots[0], second_words, outer_rows, 2, inner_rows, 1, final_marker, frame);
+  check_frame(frames_before + 1, frame, 1'b0, "ENCODE job after the marker writes");
+endtask

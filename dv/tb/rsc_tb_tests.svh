@@ -1316,6 +1316,7 @@ task automatic run_test(string name);
     "sq_tail_fetch": test_sq_tail_fetch();
     "enable_fetch": test_enable_fetch();
     "rx_slot_commit": test_rx_slot_commit();
+    "encode_marker_write": test_encode_marker_write();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
