@@ -312,7 +312,7 @@ two ``ABORT`` writes for one job                Concurrent requests       ``top_
 ``CTRL.ENABLE`` cleared at a fetch              Concurrent requests       ``top_enable_fetch``
 completion ring full                            Rings                     ``top_cq_full``, ``ctrl_jobs``
 parity errors on reads in one clock             Error log                 ``top_parity_first_address``
-marker written during an ENCODE job             Errors                    none
+marker written during an ENCODE job             Errors                    ``top_encode_marker_write``
 reset during traffic                            Reset                     ``top_reset_mid``, ``ctrl_reset``, ``rx_reset``,
                                                                           ``enc_reset``, ``regfile_reset``
 access or symbol just after reset               Reset                     ``top_reset_first_cycle``, ``regfile_reset``
