@@ -112,14 +112,19 @@ Test                            What it checks
                                 and the rest left uncommitted, not valid or with ``S`` not dividing ``N``, and three to
                                 eight jobs. Each job may get an abort at a drawn delay after its fetch or while it is
                                 queued, an ``ABORT`` write that must have no effect, an error response to its descriptor
-                                read, a data read, a data write in a drawn pass or its completion write, or a field that
-                                a descriptor check refuses. Each group of jobs gets its own memory latency and ready and
-                                valid rates, and slots other than the receive slot are committed again while jobs run.
-                                Where an abort lands within a few cycles of a boundary that the testbench cannot place
-                                more exactly, either outcome is accepted and the log says which happened. Each DECODE
-                                job is compared with the model's decode of the frame it took, which an abort before
-                                dispatch leaves to the next one. The error log, the interrupts, the counters, the halt
-                                and its release, the modulator frames and the recovery bound are checked
+                                read, a data read, a data write in a drawn pass or its completion write, or one to three
+                                fields that the descriptor checks refuse, the log naming the lowest check. A DECODE job
+                                can name a spare slot or another committed slot than the receive slot, and on the latter
+                                it must complete with check 8 and release its frame. Each group of jobs gets its own
+                                memory latency and ready and valid rates, and slots other than the receive slot are
+                                committed again while jobs run. Where an abort lands within a few cycles of a boundary
+                                that the testbench cannot place more exactly, either outcome is accepted and the log says
+                                which happened. Each DECODE job is compared with the model's decode of the frame it took,
+                                which an abort before dispatch leaves to the next one. A DECODE job that stops early on
+                                an abort or a data write error must report the ``corrected_bits`` of the model's inner
+                                half ``iters_used`` or ``iters_used + 1`` (0 before the first), because the testbench
+                                cannot tell which of the two had completed. The error log, the interrupts, the counters,
+                                the halt and its release, the modulator frames and the recovery bound are checked
 ``top_slot_crc_alternate``      Four slots with the same ``N`` at rates 1/2, 2/3, 3/4 and 4/5, with CRC-16, CRC-24, CRC-32
                                 and none, each with its own scale and rule, and ``POLY`` bits set above ``L``. Sixteen
                                 DECODE and ENCODE jobs are posted at once so that consecutive jobs never share a CRC

@@ -39,6 +39,10 @@ DESC_SLOT = 2
 DESC_S_DIVIDES_N = 3
 DESC_MAX_ITER = 4
 DESC_ALIGN = 7
+DESC_FRAME = 8
+
+# Descriptor checks drawn on one job, at most
+DESC_FAULTS_MAX = 3
 
 RESP_SLVERR = 2
 RESP_DECERR = 3
@@ -83,12 +87,56 @@ def draw_memory(rng):
             int(rng.integers(30, 101)), int(rng.integers(40, 101))]
 
 
-def draw_fault(rng, opcode, spare, words, uncertain):
+def draw_desc(rng, job, rx_slot, used, spare):
+    """Failing descriptor fields of one job and the check the error log names.
+
+    The lowest failing check is named. A DECODE job on a committed slot other than the receive slot passes checks 1
+    to 7 and fails check 8 on its frame record, which it then releases.
+    """
+    decode_job = job["opcode"] == OP_DECODE
+    spare_faults = [("slot", s) for s, role in spare.items() if role != "odd"]
+    spare_faults += [("odd", s) for s, role in spare.items() if role == "odd"]
+    other_slots = [("frame", s) for s in used if s != rx_slot] if decode_job else []
+    if other_slots and rng.random() < 0.5:
+        kind, slot = other_slots[int(rng.integers(0, len(other_slots)))]
+        job["slot_field"] = int(slot)
+        return [DESC_FRAME, 0, 0]
+    groups = ["opcode", "align"] + (["max_iter"] if decode_job else [])
+    if spare_faults or other_slots:
+        groups.append("slot")
+    weights = np.array([3.0 if g == "slot" else 1.0 for g in groups])
+    count = min(len(groups), int(rng.choice([1, 2, DESC_FAULTS_MAX], p=[0.6, 0.3, 0.1])))
+    chosen = [str(g) for g in rng.choice(groups, count, replace=False, p=weights / weights.sum())]
+    codes = []
+    if "opcode" in chosen:
+        job["opcode_field"] = int(rng.choice([0x00] + list(range(0x03, 0x100))))
+        codes.append(DESC_OPCODE)
+    if "slot" in chosen:
+        pool = other_slots if other_slots and (not spare_faults or rng.random() < 0.5) else spare_faults
+        kind, slot = pool[int(rng.integers(0, len(pool)))]
+        job["slot_field"] = int(slot)
+        codes.append({"slot": DESC_SLOT, "odd": DESC_S_DIVIDES_N, "frame": DESC_FRAME}[kind])
+    if "max_iter" in chosen:
+        job["max_iter"] = 0 if rng.random() < 0.4 else int(rng.integers(17, 32))
+        codes.append(DESC_MAX_ITER)
+    align = [0, 0]
+    if "align" in chosen:
+        # Mostly the address the job uses, sometimes the other, which must be aligned as well
+        other = rng.random() < 0.2
+        align = [int(other) if decode_job else int(not other), int(rng.integers(1, 8))]
+        codes.append(DESC_ALIGN)
+    return [min(codes)] + align
+
+
+def draw_fault(rng, job, rx_slot, used, spare, words, uncertain):
     """Fault of one job and its three parameters, and how the job takes a frame: 0 never, 1 always, 2 maybe."""
-    decode_job = opcode == OP_DECODE
+    decode_job = job["opcode"] == OP_DECODE
     kinds = [FAULT_NONE, FAULT_ABORT, FAULT_ABORT_QUEUED, FAULT_ABORT_IDLE, FAULT_DESC, FAULT_BUS_DESC,
              FAULT_BUS_WRITE if decode_job else FAULT_BUS_READ, FAULT_BUS_CPL]
-    weights = [0.28, 0.16, 0.07, 0.05, 0.14, 0.08, 0.12, 0.10]
+    if decode_job:
+        weights = [0.22, 0.16, 0.07, 0.05, 0.20, 0.08, 0.12, 0.10]
+    else:
+        weights = [0.28, 0.16, 0.07, 0.05, 0.14, 0.08, 0.12, 0.10]
     while True:
         fault = int(rng.choice(kinds, p=weights))
         if decode_job and fault in (FAULT_ABORT, FAULT_ABORT_QUEUED) and uncertain >= UNCERTAIN_MAX:
@@ -96,30 +144,7 @@ def draw_fault(rng, opcode, spare, words, uncertain):
         break
     params = [0, 0, 0]
     if fault == FAULT_DESC:
-        checks = [DESC_OPCODE, DESC_ALIGN]
-        if decode_job:
-            checks.append(DESC_MAX_ITER)
-        # A DECODE job on another slot than the receive slot would fail the frame check too, and the specification
-        # does not say which check the log then names
-        if not decode_job and any(role != "odd" for role in spare.values()):
-            checks.append(DESC_SLOT)
-        if not decode_job and "odd" in spare.values():
-            checks.append(DESC_S_DIVIDES_N)
-        check = int(rng.choice(checks))
-        params[0] = check
-        if check == DESC_OPCODE:
-            params[1] = int(rng.choice([0x00] + list(range(0x03, 0x100))))
-        elif check == DESC_MAX_ITER:
-            params[1] = 0 if rng.random() < 0.4 else int(rng.integers(17, 32))
-        elif check == DESC_ALIGN:
-            # Mostly the address the job uses, sometimes the other, which must be aligned as well
-            other = rng.random() < 0.2
-            params[1] = int(other) if decode_job else int(not other)
-            params[2] = int(rng.integers(1, 8))
-        elif check == DESC_SLOT:
-            params[1] = int(rng.choice([s for s, role in spare.items() if role != "odd"]))
-        else:
-            params[1] = int(rng.choice([s for s, role in spare.items() if role == "odd"]))
+        params = draw_desc(rng, job, rx_slot, used, spare)
     elif fault == FAULT_ABORT_QUEUED:
         params[0] = int(rng.integers(0, 200))
     elif fault == FAULT_ABORT_IDLE:
@@ -132,13 +157,25 @@ def draw_fault(rng, opcode, spare, words, uncertain):
         params[2] = 1 if fault == FAULT_BUS_READ or rng.random() < 0.6 else int(rng.integers(2, 5))
     if not decode_job:
         takes = 0
-    elif fault in (FAULT_DESC, FAULT_BUS_DESC):
+    elif fault == FAULT_DESC:
+        takes = int(params[0] == DESC_FRAME)
+    elif fault == FAULT_BUS_DESC:
         takes = 0
     elif fault in (FAULT_ABORT, FAULT_ABORT_QUEUED):
         takes = 2
     else:
         takes = 1
     return fault, params, takes
+
+
+def corrected_counts(rx, outer, inner, llr, engines, max_iter):
+    """corrected_bits after each inner half of the frames, decoded to max_iter without stopping."""
+    result = decode(rx, outer, inner, llr, engines, max_iter, keep_iterations=True)
+    hard = (np.asarray(llr, dtype=np.int64) < 0).astype(np.uint8)
+    counts = np.zeros((len(llr), max_iter), dtype=np.int64)
+    for number, record in enumerate(result.per_iteration):
+        counts[record["frames"], number] = np.sum(record["z_hat"] != hard[record["frames"]], axis=1)
+    return counts
 
 
 def draw_phase(rng, engines, folder, number, draw_seed, work_left):
@@ -215,7 +252,7 @@ def draw_phase(rng, engines, folder, number, draw_seed, work_left):
             cost = slots[slot].n + 64
             estimate = 2 * cost + 200
         work += cost
-        job["fault"], job["params"], job["takes"] = draw_fault(rng, job["opcode"], spare, words, uncertain)
+        job["fault"], job["params"], job["takes"] = draw_fault(rng, job, rx_slot, used, spare, words, uncertain)
         uncertain += job["takes"] == 2
         if job["fault"] in (FAULT_ABORT, FAULT_ABORT_IDLE):
             roll = rng.random()
@@ -345,13 +382,19 @@ def draw_phase(rng, engines, folder, number, draw_seed, work_left):
         text = "phase %d job %d: %s slot %d max_iter %d stop %d, %s" % (
             number, j, "DECODE" if job["opcode"] == OP_DECODE else "ENCODE", job["slot"], job["max_iter"],
             job["stop"], FAULT_NAMES[job["fault"]])
-        if job["fault"] != FAULT_NONE:
+        if job["fault"] == FAULT_DESC:
+            text += " naming check %d (opcode 0x%02x, slot %d, max_iter %d, address offset %d on %s)" % (
+                job["params"][0], job.get("opcode_field", job["opcode"]), job.get("slot_field", job["slot"]),
+                job["max_iter"], job["params"][2], ("out_addr", "in_addr")[job["params"][1]])
+        elif job["fault"] != FAULT_NONE:
             text += " %s" % job["params"]
         if job["memory"][0] >= 0:
             text += ", group memory latency %d/%d ready %d%% valid %d%% modulator %d%%" % tuple(job["memory"])
         if job["commit"][0] >= 0:
             text += ", slot %d committed %d cycles into the group" % tuple(job["commit"])
-        if job["opcode"] == OP_DECODE and job["frames"][0] >= 0:
+        if job["opcode"] == OP_DECODE and job["fault"] == FAULT_DESC and job["frames"][0] >= 0:
+            text += "; releases frame %d" % job["frames"][0]
+        elif job["opcode"] == OP_DECODE and job["frames"][0] >= 0:
             first, last = job["frames"]
             candidates = list(range(first, last + 1))
             llr = []
@@ -362,6 +405,12 @@ def draw_phase(rng, engines, folder, number, draw_seed, work_left):
                 llr.append(-value if frame_inverted[row] else value)
             result = decode(rx, outer, inner, np.array(llr), engines, job["max_iter"], bool(job["stop"] & 1),
                             bool(job["stop"] & 2))
+            # Count corrected bits after every inner half where the job may stop early
+            counts = np.zeros((len(candidates), 0), dtype=np.int64)
+            if job["fault"] in (FAULT_ABORT, FAULT_ABORT_QUEUED, FAULT_BUS_WRITE):
+                counts = corrected_counts(rx, outer, inner, np.array(llr), engines, job["max_iter"])
+                for c in range(len(candidates)):
+                    assert counts[c, result.iters_used[c] - 1] == result.corrected_bits[c]
             for c, f in enumerate(candidates):
                 check = int(not (event == "slip" and f == event_frame))
                 row = PREAMBLE + f
@@ -369,7 +418,8 @@ def draw_phase(rng, engines, folder, number, draw_seed, work_left):
                 write(os.path.join(folder, "job%d_frame%d.hex" % (j, f)), ["%016x" % int(w) for w in words])
                 write(os.path.join(folder, "job%d_frame%d.txt" % (j, f)),
                       ["%d %d %d %d %d" % (check, int(result.status[c]), int(result.iters_used[c]),
-                                           int(result.corrected_bits[c]), int(frame_inverted[row]))])
+                                           int(result.corrected_bits[c]), int(frame_inverted[row])),
+                       " ".join("%d" % v for v in counts[c])])
                 errors = int(np.sum(result.decisions[c, :rx.k - rx.crc_len] != data[row]))
                 text += "; frame %d at Eb/N0 %.2f dB%s: model status %d, %d iterations, %d corrected, %d bit errors" % (
                     f, ebn0[row], "" if check else " (slipped)", int(result.status[c]), int(result.iters_used[c]),
@@ -381,8 +431,8 @@ def draw_phase(rng, engines, folder, number, draw_seed, work_left):
             write(os.path.join(folder, "source%d.hex" % j), ["%016x" % int(w) for w in crc.pack_words(source)[0]])
             write(os.path.join(folder, "frame%d.txt" % j), ["%d" % b for b in bits])
             text += "; model frame of %d bits" % len(bits)
-        opcode = job["params"][1] if job["fault"] == FAULT_DESC and job["params"][0] == DESC_OPCODE else job["opcode"]
-        fields = [opcode, job["slot"], job["max_iter"], job["stop"], job["group_end"], job["gap"], job["fault"]]
+        fields = [job.get("opcode_field", job["opcode"]), job.get("slot_field", job["slot"]), job["max_iter"],
+                  job["stop"], job["group_end"], job["gap"], job["fault"]]
         fields += job["params"] + job["frames"] + job["memory"] + job["commit"] + [job["opcode"]]
         lines.append(" ".join("%d" % v for v in fields))
         say(text)

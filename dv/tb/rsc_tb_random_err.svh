@@ -177,19 +177,43 @@ function automatic int err_abort_rule(int unsigned serial, output string reason)
   return 2;
 endfunction
 
-// Expected results of one DECODE job on a frame, from the model's file
+// Expected results of one DECODE job on a frame, and corrected_bits after each inner half where the job may stop
+// early, from the model's file
 function automatic bit err_model_result(int unsigned number, int unsigned frame, output int result[5],
-                                        output logic [63:0] words[$]);
+                                        output logic [63:0] words[$], output int counts[$]);
   int fd = $fopen(case_path($sformatf("%s/job%0d_frame%0d.txt", err_folder, number, frame)), "r");
   int got = 0;
+  int value;
+  counts.delete();
   if (fd == 0) begin
     fail($sformatf("job %0d: no model result for frame %0d", number, frame));
     return 1'b0;
   end
   for (int i = 0; i < 5; i++) got += $fscanf(fd, "%d", result[i]);
+  while ($fscanf(fd, "%d", value) == 1) counts.push_back(value);
   $fclose(fd);
   read_words($sformatf("%s/job%0d_frame%0d.hex", err_folder, number, frame), words);
   return got == 5;
+endfunction
+
+// corrected_bits of a job that stopped early after iters_used iterations counts the last completed inner half: that of
+// iters_used, or of the next iteration when the stop came in its outer half or after it overlapped the decision pass
+function automatic void err_check_corrected(string who, int counts[$], completion_rec_t rec);
+  int unsigned low;
+  int unsigned high;
+  if (counts.size() == 0 || rec.iters > counts.size()) begin
+    fail($sformatf("%s: no model count of corrected bits after %0d iterations", who, rec.iters));
+    return;
+  end
+  low = (rec.iters == 0) ? 0 : counts[rec.iters-1];
+  high = (rec.iters < counts.size()) ? counts[rec.iters] : low;
+  if (rec.corrected != low && rec.corrected != high) begin
+    fail($sformatf("%s: stopped after %0d iterations with corrected_bits %0d, the model gives %0d or %0d", who,
+                   rec.iters, rec.corrected, low, high));
+  end else begin
+    note($sformatf("%s: corrected_bits %0d after %0d iterations, the model gives %0d or %0d", who, rec.corrected,
+                   rec.iters, low, high));
+  end
 endfunction
 
 // Fill in the expected results of a drawn job once its completion shows how its fault landed
@@ -220,7 +244,14 @@ function automatic void err_resolve(int unsigned serial, completion_rec_t rec);
   case (fault)
     FAULT_DESC: begin
       jobs[serial].status_mask = status_bit(ST_DESC_ERR);
-      err_expect_idle_fields(serial);
+      if (line.f[EF_PARAM] == DESC_CODE_FRAME) begin
+        jobs[serial].check_iters = 1'b1;
+        jobs[serial].iters = 0;
+        jobs[serial].check_corrected = 1'b1;
+        jobs[serial].corrected = 0;
+      end else begin
+        err_expect_idle_fields(serial);
+      end
       err_expect_log(ERR_SRC_DESC, 8'(line.f[EF_PARAM]), serial, jobs[serial].tag, SQ_BASE + 64'(32 * jobs[serial].index));
     end
     FAULT_BUS_DESC: begin
@@ -275,13 +306,16 @@ function automatic void err_resolve(int unsigned serial, completion_rec_t rec);
       note($sformatf("%s: aborted before dispatch, frame %0d left for the next DECODE", who, err_next_frame));
     end else begin
       int result[5];
+      int counts[$];
       logic [63:0] words[$];
       int unsigned frame = err_next_frame;
       err_next_frame++;
       if (int'(frame) < line.f[EF_FRAME_LO] || int'(frame) > line.f[EF_FRAME_HI]) begin
         fail($sformatf("%s: takes frame %0d, the draw allows %0d to %0d", who, frame, line.f[EF_FRAME_LO],
                        line.f[EF_FRAME_HI]));
-      end else if (err_model_result(number, frame, result, words)) begin
+      end else if (fault == FAULT_DESC) begin
+        note($sformatf("%s: slot %0d is not the receive slot, frame %0d released", who, line.f[EF_SLOT], frame));
+      end else if (err_model_result(number, frame, result, words, counts)) begin
         // result: check, status, iterations, corrected bits, inverted
         note($sformatf("%s: frame %0d, model %s after %0d iterations", who, frame, status_name(8'(result[1])),
                        result[2]));
@@ -290,6 +324,7 @@ function automatic void err_resolve(int unsigned serial, completion_rec_t rec);
           jobs[serial].check_iters = 1'b0;
           if (rec.iters > result[2] || rec.iters > line.f[EF_MAX_ITER])
             fail($sformatf("%s: aborted with iters_used %0d, the model ran %0d", who, rec.iters, result[2]));
+          else if (result[0] != 0) err_check_corrected(who, counts, rec);
           if (err_write_cycle.exists(serial) && err_write_cycle[serial] + ERR_EDGE_CYCLES < err_abort_cycle[serial] &&
               rec.iters == 0)
             fail($sformatf("%s: aborted with iters_used 0 after its first data write at %0d", who,
@@ -299,6 +334,8 @@ function automatic void err_resolve(int unsigned serial, completion_rec_t rec);
           jobs[serial].status_mask = status_bit(ST_BUS_ERR);
           jobs[serial].check_iters = 1'b1;
           jobs[serial].iters = line.f[EF_PARAM+2];
+          if (result[0] != 0 && rec.status == ST_BUS_ERR && rec.iters == line.f[EF_PARAM+2])
+            err_check_corrected(who, counts, rec);
           addr = err_take_injected(target, target + 7, who, when);
           err_expect_log(ERR_SRC_BUS, {2'b00, BUS_KIND_WRITE, 2'b00, 2'(line.f[EF_PARAM])}, serial, jobs[serial].tag,
                          addr);
@@ -663,15 +700,8 @@ task automatic random_err_phase(string folder);
       case (line.f[EF_FAULT])
         FAULT_DESC: begin
           job.status_mask = status_bit(ST_DESC_ERR);
-          case (line.f[EF_PARAM])
-            DESC_CODE_SLOT, DESC_CODE_S_DIVIDES_N: job.slot = line.f[EF_PARAM+1];
-            DESC_CODE_MAX_ITER: job.max_iter = line.f[EF_PARAM+1];
-            DESC_CODE_ALIGN: begin
-              if (line.f[EF_PARAM+1] == 0) job.out_addr += 64'(line.f[EF_PARAM+2]);
-              else job.in_addr += 64'(line.f[EF_PARAM+2]);
-            end
-            default: ;
-          endcase
+          if (line.f[EF_PARAM+1] == 0) job.out_addr += 64'(line.f[EF_PARAM+2]);
+          else job.in_addr += 64'(line.f[EF_PARAM+2]);
         end
         FAULT_BUS_DESC: begin
           logic [63:0] entry = SQ_BASE + 64'(32 * sq_tail);
