@@ -418,7 +418,8 @@ Source  Name           ``CODE``                                                 
 When several descriptor checks fail, the entry names the lowest code. Code 8 is checked last, when the frame record of a
 DECODE job that passed checks 1 to 7 arrives, so a job that fails one of checks 1 to 7 leaves the frame for the next
 DECODE job. A DECODE job that names a slot other than ``RX_SLOT`` either fails one of checks 1 to 7 or completes with code
-8 and releases the frame.
+8 and releases the frame. A job that completes with DESC_ERR reports ``iters_used``, ``corrected_bits`` and every sync
+field as 0, whichever check failed.
 
 A ``PARITY`` entry names word ``a`` of bank ``b`` in buffer ``x`` of the memory in ``CODE``. ``W`` is ``N / S``, and
 ``v`` and ``f(s)`` are the punctured sequence and the first kept index of step ``s`` (Decoding algorithm document,

@@ -244,14 +244,7 @@ function automatic void err_resolve(int unsigned serial, completion_rec_t rec);
   case (fault)
     FAULT_DESC: begin
       jobs[serial].status_mask = status_bit(ST_DESC_ERR);
-      if (line.f[EF_PARAM] == DESC_CODE_FRAME) begin
-        jobs[serial].check_iters = 1'b1;
-        jobs[serial].iters = 0;
-        jobs[serial].check_corrected = 1'b1;
-        jobs[serial].corrected = 0;
-      end else begin
-        err_expect_idle_fields(serial);
-      end
+      err_expect_idle_fields(serial);
       err_expect_log(ERR_SRC_DESC, 8'(line.f[EF_PARAM]), serial, jobs[serial].tag, SQ_BASE + 64'(32 * jobs[serial].index));
     end
     FAULT_BUS_DESC: begin
