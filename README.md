@@ -116,7 +116,7 @@ Three units have a layout top of reduced size:
 - The iteration controller was 249,357 cells at S = 8 when the large build's decision memory was flops, so its layout top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large build's decision memory of 16 macros and its read mux over 16 banks are not laid out.
 - The register file's `SLOTS` parameter, `NUM_SLOTS` (4) unless set, sizes its slot registers, and `rsc_regfile_pnr` keeps one slot. The slots are identical copies that take the shared write data and the one commit engine's result and feed the same read-out, commit, receive and job engine selections, so one slot holds their register-to-register paths. The full unit adds two levels of 2-to-1 selection on those outputs and four loads on each write data and commit result bit. In the reduced unit the registers of slots 1 to 3 read 0 and end with PSLVERR, an `RX_SLOT` write that names one of them is refused with PSLVERR, and the job engine's selection reports them as not committed. The slots hold the CRC length and polynomial but no CRC matrix, which the job engine derives for each job, so the configuration port carries one slot and the layout top has 1,378 port bits. The synthesis step of `make pnr DESIGN=rsc_regfile_pnr` gives 32,906 cells (8,704 of them buffers from the flow's ABC script) with one slot, under the 40,000-cell limit, and 44,955 (12,418 buffers) with all four (`DESIGN_PARAMS="SLOTS 4"`), above it, because each slot adds about 4,000 cells of registers, selection and buffers.
 
-The job engine's layout top has 5,575 port bits: the selected slot's configuration, the two job ports and one port for the CRC column matrix that the decoder and the encoder share. Two tracks apart they would need a 1,270 um die, so they are placed one track apart on Metal2 and Metal3, which needs about 640 um. The die is a 900 um square, set by the cells, which fill about 36 % of its core.
+The job engine's layout top has 5,575 port bits: the selected slot's configuration, the two job ports and one port for the CRC column matrix that the decoder and the encoder share. Two tracks apart they would need a 1,270 um die, so they are placed one track apart on Metal2 and Metal3, which needs about 640 um. The die is a 900 um square, set by the cells, which fill about 36 % of its core after synthesis. At a placement density of 0.6 its first detailed routing pass ended with 39,242 violations, most of them Metal2 shorts and spacing, and that run was stopped in its second pass. With the output packer's density of 0.4 and layer settings the first pass ended with 15,390 and the run passes.
 
 `python3 scripts/pnr_table.py --out <OUT>` reads each unit's reports under `<OUT>/pnr` and prints this table, and `--out` can be repeated for runs made in several folders. Cells are counted after synthesis, the cell area and utilization after routing, with the buffers that the flow adds and, for a unit with macros, the macros. The slack is the worst of each corner after routing, with parasitics extracted from the routed wires. A unit whose reports are incomplete, or whose layout has a negative slack, an unrouted net or a router DRC violation, still gets a row, with FAIL and the reason in its result column, and the script then exits with an error.
 
@@ -132,6 +132,7 @@ The job engine's layout top has 5,575 port bits: the selected slot's configurati
 | rsc_output_calc | 1,935 | 0 | 29,985 | 0.058 | 76 % | 6.213 | 0.392 | 9.378 | 0.173 | 2,672 of 2,672 | 0 | pass | `make pnr DESIGN=rsc_output_calc` |
 | rsc_out_packer_pnr | 14,638 | 0 | 242,928 | 0.640 | 42 % | 0.599 | 0.354 | 4.719 | 0.043 | 21,480 of 21,480 | 0 | pass | `make pnr DESIGN=rsc_out_packer_pnr` |
 | rsc_encoder_pnr | 14,139 | 2 | 444,237 | 0.884 | 55 % | 0.086 | 0.169 | 6.518 | -0.086 | 23,249 of 23,249 | 0 | FAIL: negative hold slack at the fast corner | `make pnr DESIGN=rsc_encoder_pnr` |
+| rsc_job_engine_pnr | 16,719 | 0 | 469,396 | 0.810 | 64 % | 3.778 | 0.413 | 5.933 | 0.077 | 32,526 of 32,526 | 0 | pass | `make pnr DESIGN=rsc_job_engine_pnr` |
 | rsc_axi_mgr_pnr | 2,366 | 0 | 60,742 | 0.152 | 50 % | 6.714 | 0.170 | 7.113 | 0.087 | 4,662 of 4,662 | 0 | pass | `make pnr DESIGN=rsc_axi_mgr_pnr` |
 
 The table is from `python3 scripts/pnr_table.py` on the finished runs. The metric manager's detailed routing was stopped once during its antenna repair and then run again from its global route with the flow's `do-5_2_route` and `do-finish` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller passes with the floorplan described above, after two runs on a 1,620 um die in three macro columns had failed in hold repair and in global routing. The LLR store and the output packer were laid out on an earlier tree. Since then both register the read data of their memories one clock later (the LLR store its read data and parity result, the output packer its decision words and their parity and compare), and neither has been laid out again. The encoder was laid out on the tree before the configuration path carried one slot, which moved its CRC matrix input to a port of its own and changed none of its logic. Every net is routed with no DRC violation and setup is met at both corners, but hold misses by 0.086 ns at the fast corner at an address pin of an interleaver macro (see the known issues). The job engine and the register file, whose layout tops now carry one slot, have no finished layout yet, and the reliability update has none either (see the known issues).
