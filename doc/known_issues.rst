@@ -120,13 +120,6 @@ Implementation and sign-off
      - Both passed ``make pnr`` on an earlier tree (README, section Layout). The LLR store now registers its read data
        and parity result, and the output packer its decision words with their parity and compare, one clock after the
        memory read. The register-to-register paths are shorter than before, and the new layout has not been run.
-   * - The job engine and the register file have no finished layout.
-     - Their layout tops now carry one slot on the configuration port (job engine 5,575 port bits on a 900 um die,
-       register file 1,378 port bits and 32,906 cells with one of its four slots). ``make pnr
-       DESIGN=rsc_job_engine_pnr`` and ``make pnr DESIGN=rsc_regfile_pnr`` had reached detailed routing when these
-       results were recorded. The register file with all four slots is 44,955 cells in the flow's synthesis, past
-       40,000, so its layout top keeps one slot (README, section Layout). An earlier run of the job engine, with
-       17,394 port bits, had stopped in clock tree synthesis at the hold repair buffer limit.
    * - The metric manager's layout figures do not come from a plain ``make pnr DESIGN=rsc_metric_manager`` of this
        tree.
      - Its floorplan had the core 17.5 um inside the die, where ``syn/config.mk`` now gives 20 um, and its detailed
