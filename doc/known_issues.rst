@@ -90,10 +90,13 @@ Implementation and sign-off
      - ``bash .ci/run`` took 19 min 35 s on 8 cores with 136 minutes of CPU time, so it is estimated at about 70
        minutes on 2 cores (README, section Results). The C++ builds of the testbenches take about half of the test
        step's CPU time, the simulations a fifth and the reference model's vector generation a sixth.
-   * - The main initial block of the top-level testbench compiles to one C++ file of 40 MB, because Verilator inlines
-       every task into its caller.
+   * - The main initial block of the top-level testbench compiles to one C++ file of 40 MB (53 MB with coverage),
+       because Verilator inlines every task into its caller.
      - It is the longest single compile of CI (two to seven minutes at ``-O0`` on a loaded 8-core machine) and it
-       stays at ``-O0``, because GCC at ``-O1`` was stopped after half an hour on it. The register file testbench has
+       stays at ``-O0``, because GCC at ``-O1`` was stopped after half an hour on it. A ``bash .ci/run`` of this tree
+       that shared the machine with two unit layouts in detailed routing spent 17 minutes verilating the coverage
+       build of the top-level testbench and then reached the runner's 30-minute compile limit, so every top-level
+       test failed. The run was repeated with one layout beside it. The register file testbench has
        three such files of up to 6.9 MB. Marking the larger tasks ``/*verilator no_inline_task*/`` was tried. It took
        the largest file to about 1 MB, every file to ``-O1`` and the top-level compile to about half its time, and 27
        compared tests gave the same logs. It was not adopted, because Verilator then stops on ``IMPURE`` for every
