@@ -107,10 +107,12 @@ Implementation and sign-off
        global routing) routes every net with no router DRC violation and meets setup with 0.086 ns at the slow corner
        and 6.518 ns at the fast one. After routing, the address pin ``A_ADDR[0]`` of an interleaver macro (1024x16)
        misses its hold requirement at the fast corner by 0.086 ns (0.788 ns arrival against 0.874 ns). Hold was
-       repaired to a 0.1 ns margin before routing, and the routed wires took more than that margin. This is the first
-       run of the encoder that finished. The next run repairs hold to the flow's default margin of 0.2 ns. The run was
+       repaired to a 0.1 ns margin before routing, and the routed wires took more than that margin. That run was
        made on the tree before the configuration path carried one slot, which moved the encoder's CRC matrix input to
-       a port of its own and changed none of its logic.
+       a port of its own and changed none of its logic. A second run on this tree repairs hold to 0.3 ns
+       (``syn/config.mk``), which added 4,346 hold buffers in clock tree synthesis. Its first detailed routing pass
+       ended with 13,879 violations, and the run was then stopped to give the machine to the CI run, so the second
+       attempt has no result.
    * - The reliability update has no finished layout.
      - ``make pnr DESIGN=rsc_rtu_pnr`` (4 of the 32 stages of each row) was stopped in detailed routing after an hour,
        with 7,215 violations after its second pass, to give the machine to the units that this tree changed. An
