@@ -72,9 +72,9 @@ Implementation and sign-off
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
        with 6.487 ns of slack, and the decision memory read has 7.996 ns (``make synth BUILD=large``). The margin left
-       for wires is checked only after placement. The routed LLR store, laid out before its read data was registered,
-       had 0.112 ns of setup slack at the slow corner from a macro to an output port (``make pnr
-       DESIGN=rsc_llr_store_pnr``).
+       for wires is checked only after placement. The routed LLR store of this tree has 2.017 ns of setup slack at
+       the slow corner (``make pnr DESIGN=rsc_llr_store_pnr``), where its layout before the read data was registered
+       had 0.112 ns from a macro to an output port.
    * - The large build's decision memory macros have not been laid out.
      - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit threshold of ``rsc_ram``, so the bank asks
        for the macro mapping. A bank is one 64x64 macro with the 64 data bits and a column of 33 flops with the parity
@@ -121,10 +121,10 @@ Implementation and sign-off
        many Metal2 shorts. Each bit of ``xchg_delta`` and ``xchg_win`` drives every stage of its state, which crowds
        the routing around those nets. A third run, with a sparser core and more of Metal2 and Metal3 held back in
        global routing, has not been made.
-   * - The LLR store and the output packer have not been laid out since their read data was registered.
-     - Both passed ``make pnr`` on an earlier tree (README, section Layout). The LLR store now registers its read data
-       and parity result, and the output packer its decision words with their parity and compare, one clock after the
-       memory read. The register-to-register paths are shorter than before, and the new layout has not been run.
+   * - The output packer has not been laid out since its read data was registered.
+     - It passed ``make pnr`` on an earlier tree (README, section Layout). It now registers its decision words with
+       their parity and compare one clock after the memory read. The register-to-register paths are shorter than
+       before, and the new layout has not been run.
    * - The metric manager's layout figures do not come from a plain ``make pnr DESIGN=rsc_metric_manager`` of this
        tree.
      - Its floorplan had the core 17.5 um inside the die, where ``syn/config.mk`` now gives 20 um, and its detailed

@@ -23,7 +23,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
-This tree is not yet release 1.0. Its `VERSION` field of the `ID` register already reads 0x10, the value of release 1.0 (major number 1 in bits [15:12], minor number 0 in bits [11:8]), but these release checks are not met: `make pnr` has no passing run for the encoder, the reliability update, the job engine and the register file, the LLR store and the output packer have not been laid out since their read data was registered, and the small build's synthesis and gate-level runs are from an earlier tree (see the known issues).
+This tree is not yet release 1.0. Its `VERSION` field of the `ID` register already reads 0x10, the value of release 1.0 (major number 1 in bits [15:12], minor number 0 in bits [11:8]), but these release checks are not met: `make pnr` has no passing run for the encoder and the reliability update, and the output packer has not been laid out since its read data was registered (see the known issues).
 
 ## Running
 
@@ -124,7 +124,7 @@ The job engine's layout top has 5,575 port bits: the selected slot's configurati
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
 | rsc_ingress_pnr | 111 | 0 | 3,721 | 0.040 | 15 % | 6.408 | 0.326 | 6.989 | 0.206 | 239 of 239 | 0 | pass | `make pnr DESIGN=rsc_ingress_pnr` |
 | rsc_frame_sync_pnr | 28,169 | 0 | 443,307 | 1.386 | 34 % | 4.027 | 0.656 | 7.201 | 0.116 | 29,532 of 29,532 | 0 | pass | `make pnr DESIGN=rsc_frame_sync_pnr` |
-| rsc_llr_store_pnr | 2,252 | 32 | 1,658,060 | 2.434 | 72 % | 0.112 | 0.793 | 7.005 | 0.170 | 5,443 of 5,443 | 0 | pass | `make pnr DESIGN=rsc_llr_store_pnr` |
+| rsc_llr_store_pnr | 2,391 | 32 | 1,663,050 | 2.434 | 72 % | 2.017 | 0.746 | 8.472 | 0.132 | 5,716 of 5,716 | 0 | pass | `make pnr DESIGN=rsc_llr_store_pnr` |
 | rsc_qpp_gen_pnr | 1,582 | 0 | 21,796 | 0.078 | 39 % | 5.503 | 0.114 | 9.040 | 0.083 | 1,955 of 1,955 | 0 | pass | `make pnr DESIGN=rsc_qpp_gen_pnr` |
 | rsc_iter_ctrl_pnr | 3,554 | 12 | 1,726,170 | 2.890 | 63 % | 3.981 | 0.387 | 8.607 | 0.083 | 9,800 of 9,800 | 0 | pass | `make pnr DESIGN=rsc_iter_ctrl_pnr` |
 | rsc_metric_manager | 7,601 | 0 | 98,174 | 0.306 | 37 % | 1.450 | 0.379 | 6.072 | 0.131 | 7,995 of 7,995 | 0 | pass | `make pnr DESIGN=rsc_metric_manager` |
@@ -136,7 +136,7 @@ The job engine's layout top has 5,575 port bits: the selected slot's configurati
 | rsc_regfile_pnr | 32,906 | 0 | 636,352 | 1.586 | 43 % | 3.429 | 0.605 | 6.567 | 0.107 | 40,373 of 40,373 | 0 | pass | `make pnr DESIGN=rsc_regfile_pnr` |
 | rsc_axi_mgr_pnr | 2,366 | 0 | 60,742 | 0.152 | 50 % | 6.714 | 0.170 | 7.113 | 0.087 | 4,662 of 4,662 | 0 | pass | `make pnr DESIGN=rsc_axi_mgr_pnr` |
 
-The table is from `python3 scripts/pnr_table.py` on the finished runs. The metric manager's detailed routing was stopped once during its antenna repair and then run again from its global route with the flow's `do-5_2_route` and `do-finish` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller passes with the floorplan described above, after two runs on a 1,620 um die in three macro columns had failed in hold repair and in global routing. The LLR store and the output packer were laid out on an earlier tree. Since then both register the read data of their memories one clock later (the LLR store its read data and parity result, the output packer its decision words and their parity and compare), and neither has been laid out again. The encoder was laid out on the tree before the configuration path carried one slot, which moved its CRC matrix input to a port of its own and changed none of its logic. Every net is routed with no DRC violation and setup is met at both corners, but hold misses by 0.086 ns at the fast corner at an address pin of an interleaver macro (see the known issues). The register file passes with one of its four slots, after a hold repair that added 6,632 buffers at a 0.2 ns margin. The reliability update has no finished layout (see the known issues).
+The table is from `python3 scripts/pnr_table.py` on the finished runs. The metric manager's detailed routing was stopped once during its antenna repair and then run again from its global route with the flow's `do-5_2_route` and `do-finish` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller passes with the floorplan described above, after two runs on a 1,620 um die in three macro columns had failed in hold repair and in global routing. The output packer was laid out on an earlier tree. Since then it registers its decision words and their parity and compare one clock after the memory read, and it has not been laid out again. The LLR store, which now registers its read data and parity result in the same way, was laid out again on this tree, and its worst setup slack went from 0.112 ns to 2.017 ns. The encoder was laid out on the tree before the configuration path carried one slot, which moved its CRC matrix input to a port of its own and changed none of its logic. Every net is routed with no DRC violation and setup is met at both corners, but hold misses by 0.086 ns at the fast corner at an address pin of an interleaver macro (see the known issues). The register file passes with one of its four slots, after a hold repair that added 6,632 buffers at a 0.2 ns margin. The reliability update has no finished layout (see the known issues).
 
 ## Adding files and tests
 
@@ -174,7 +174,7 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Area, standard cells before buffering and SRAM macros | none set | large build 1,178,242 cells (16.35 mm^2) and 66 macros (3.82 mm^2); small build 367,876 cells (5.30 mm^2) and 22 macros (2.93 mm^2) | `make synth BUILD=large`, `make synth BUILD=small` |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.9 % of lines (3,384 of 3,423), 98.2 % of branches (1,841 of 1,875); small 98.9 % of lines (3,387 of 3,423), 98.2 % of branches (1,841 of 1,875); 83 of the 83 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | 19 min 35 s on 8 cores, with 125 minutes of user and 11 minutes of system CPU time, while one unit layout finished beside it. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | ten units pass: ingress, frame synchronizer, LLR store, QPP generator, iteration controller, metric manager, hard decision traceback, output calculation, output packer and AXI manager, worst setup slack 0.112 ns (LLR store, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The LLR store and the output packer were laid out before their read data was registered. The encoder misses hold by 0.086 ns at the fast corner, and the reliability update, the job engine and the register file have no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | twelve units pass: ingress, frame synchronizer, LLR store, QPP generator, iteration controller, metric manager, hard decision traceback, output calculation, output packer, AXI manager, job engine and register file (one of its four slots), worst setup slack 0.599 ns (output packer, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The output packer was laid out before its read data was registered. The encoder's finished run misses hold by 0.086 ns at the fast corner and its second run was stopped in detailed routing, and the reliability update has no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles, checked against the reference model) pass in Verilator, each in its RTL cycle count, without bound checkers, extrinsic monitor or extrinsic trace check (see known issues) | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
