@@ -86,9 +86,11 @@ Implementation and sign-off
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
-   * - The CI time on a 2-core machine is estimated, not measured.
-     - ``bash .ci/run`` took 19 min 35 s on 8 cores with 136 minutes of CPU time, so it is estimated at about 70
-       minutes on 2 cores (README, section Results). The C++ builds of the testbenches take about half of the test
+   * - CI misses its half hour when it shares the machine, and its time on a 2-core machine is estimated, not
+       measured.
+     - ``bash .ci/run`` of this tree took 33 min 35 s on 8 cores with 164 minutes of CPU time, while unit layouts ran
+       beside it for its first 27 minutes, so it is estimated at about 82 minutes on 2 cores (README, section
+       Results). An earlier tree took 19 min 35 s beside one layout. The C++ builds of the testbenches take about half of the test
        step's CPU time, the simulations a fifth and the reference model's vector generation a sixth.
    * - The main initial block of the top-level testbench compiles to one C++ file of 40 MB (53 MB with coverage),
        because Verilator inlines every task into its caller.
@@ -96,7 +98,8 @@ Implementation and sign-off
        stays at ``-O0``, because GCC at ``-O1`` was stopped after half an hour on it. A ``bash .ci/run`` of this tree
        that shared the machine with two unit layouts in detailed routing spent 17 minutes verilating the coverage
        build of the top-level testbench and then reached the runner's 30-minute compile limit, so every top-level
-       test failed. The run was repeated with one layout beside it. The register file testbench has
+       test failed. The passing run that followed compiled it in 1,491 s (large build) and 1,446 s (small build) of
+       its 33 min 35 s, under the same 30-minute limit. The register file testbench has
        three such files of up to 6.9 MB. Marking the larger tasks ``/*verilator no_inline_task*/`` was tried. It took
        the largest file to about 1 MB, every file to ``-O1`` and the top-level compile to about half its time, and 27
        compared tests gave the same logs. It was not adopted, because Verilator then stops on ``IMPURE`` for every

@@ -172,8 +172,8 @@ Figures with the command that measured each. A row measured on an earlier tree s
 | Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 30 faults in `dv/mutants/mutants.tsv`, 17 in control logic and 13 in other logic by the rule of `dv/mutants/draw_mutants.py`. 27 killed, 1 proved equivalent with eqy, 2 waived with a reason | `make mutants` |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | large build 6.487 ns, small build 5.136 ns, no failing path in either | `make synth BUILD=large`, `make synth BUILD=small` |
 | Area, standard cells before buffering and SRAM macros | none set | large build 1,178,242 cells (16.35 mm^2) and 66 macros (3.82 mm^2); small build 367,876 cells (5.30 mm^2) and 22 macros (2.93 mm^2) | `make synth BUILD=large`, `make synth BUILD=small` |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.9 % of lines (3,384 of 3,423), 98.2 % of branches (1,841 of 1,875); small 98.9 % of lines (3,387 of 3,423), 98.2 % of branches (1,841 of 1,875); 83 of the 83 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
-| CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | 19 min 35 s on 8 cores, with 125 minutes of user and 11 minutes of system CPU time, while one unit layout finished beside it. On 2 cores it is estimated at about 70 minutes from that CPU time, and was not measured | `bash .ci/run`, which runs `make ci` |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 98.9 % of lines (3,335 of 3,371), 98.2 % of branches (1,821 of 1,854); small 99.0 % of lines (3,338 of 3,371), 98.2 % of branches (1,821 of 1,854); 83 of the 83 listed cover points hit on each build | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
+| CI run, lint, test on both builds with coverage, coverage, elab, formal and mutants | half an hour | 33 min 35 s on 8 cores, with 152 minutes of user and 12 minutes of system CPU time, while unit layouts ran beside it for its first 27 minutes. Its two top-level testbench compiles took 1,491 s and 1,446 s. On 2 cores it is estimated at about 82 minutes from that CPU time, and was not measured. See known issues | `bash .ci/run`, which runs `make ci` |
 | Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | twelve units pass: ingress, frame synchronizer, LLR store, QPP generator, iteration controller, metric manager, hard decision traceback, output calculation, output packer, AXI manager, job engine and register file (one of its four slots), worst setup slack 0.599 ns (output packer, slow corner) and worst hold slack 0.043 ns (output packer, fast corner). The output packer was laid out before its read data was registered. The encoder's finished run misses hold by 0.086 ns at the fast corner and its second run was stopped in detailed routing, and the reliability update has no finished layout, see known issues | `make pnr DESIGN=<unit>` for each unit in the table of the section Layout, then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles, checked against the reference model) pass in Verilator, each in its RTL cycle count, without bound checkers, extrinsic monitor or extrinsic trace check (see known issues) | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
