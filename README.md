@@ -100,7 +100,7 @@ The flow places the pins two tracks apart, on Metal2 along the top and bottom ed
 
 Detailed routing starts from many Metal2 shorts where cells are packed, while Metal4 and Metal5 carry less than a tenth of the wire. The output packer's first detailed routing pass ended with 22,882 violations at a placement density of 0.6. At 0.4, and with 30 % of Metal2 and 20 % of Metal3 left free in global routing, the same pass ended with 14,159.
 
-After clock tree synthesis a flop or macro input that takes its data straight from an input port misses hold, because the clock latency and the 0.25 ns uncertainty exceed the 0.5 ns minimum input delay. It misses by up to 0.06 ns in the AXI manager, 0.24 ns in the output packer and 1.67 ns at the SRAM macro inputs of the iteration controller, and each such input needs one or more delay buffers. At a 0.2 ns margin and the default buffer limit, hold repair stopped with RSZ-0060 in the AXI manager, the hard decision traceback and the iteration controller, so such units are repaired to a 0.1 ns margin, and most of them get a buffer limit of 100 %, which `syn/repair_limits.tcl` passes to the resizer. The table below checks the hold slack of the routed layout at both corners.
+After clock tree synthesis a flop or macro input that takes its data straight from an input port misses hold, because the clock latency and the 0.25 ns uncertainty exceed the 0.5 ns minimum input delay. It misses by up to 0.06 ns in the AXI manager, 0.24 ns in the output packer and 1.67 ns at the SRAM macro inputs of the iteration controller, and each such input needs one or more delay buffers. At a 0.2 ns margin and the default buffer limit, hold repair stopped with RSZ-0060 in the AXI manager, the hard decision traceback and the iteration controller, so such units are repaired to a 0.1 ns margin, and most of them get a buffer limit of 100 %, which `syn/repair_limits.tcl` passes to the resizer. The encoder is repaired to 0.3 ns, because in its first finished run the routed wires took more than a 0.1 ns margin at an SRAM macro address pin. The table below checks the hold slack of the routed layout at both corners.
 
 The units with SRAM macros have their macros fixed by `syn/units/<unit>_macros.tcl`, which the flow sources before its macro placer. Every macro faces a channel of standard cells with its pins, and no macro sits within 17 um of the core edge, so the port pins are routed past them. The LLR store's 32 macros stand in four rows of eight, one column per bank, and the two rows of each buffer face each other across a 47 um channel. The encoder's two macros sit side by side in the middle of its die. The iteration controller's extrinsic array macros stand in two rows on the left of its core, with their pins toward a 359 um band of cells between the rows. Its decision memory macros fill a column on the right, where the two buffers of each bank and column face each other across a 146 um band, and a 117 um spine of cells separates the two blocks. Every band runs out to a core edge, and `syn/units/rsc_iter_ctrl_pnr_pins.tcl` places the port pins only where an edge meets a band or the spine, so that no port wire has to pass a macro on its way to the cells. The macro placer (`rtl_macro_placer`) needed a 1,700 um die for the LLR store, spread each bank over the die and turned some macro pins toward the core edge. A macro edge is kept clear of the TopMetal1 straps, because a strap within the halo of the macro power grid loses its vias to the Metal1 rails (PDN-0110). The dies of the LLR store and the iteration controller are set by their macros, so their cells fill only a small part of the core between them. At 800 um the encoder's cells filled 57 % of the core left by its macros after global placement, so its die is 940 um. The floorplans below are from runs stopped after placement, apart from the iteration controller's, which is read from the placement of its full run. Cells are counted after synthesis, and the cell area after global placement includes the tie cells and buffers that the flow adds.
 
