@@ -135,12 +135,6 @@ Implementation and sign-off
    * - The output packer passes only with its third run's settings.
      - Its first two runs, at a placement density of 0.6, did not finish detailed routing. The third, at 0.4 and with
        more of Metal2 and Metal3 left free in global routing, passes (README, section Layout).
-   * - The generator of ``top_random_err`` repeats about 70 lines of the frame stream construction of
-       ``top_random_a`` to ``top_random_c``.
-     - ``dv/tb/rsc_tb_random_err.py`` draws its own jobs and then builds the symbol stream, the slip or inversion
-       event and the closing symbols with the same steps as ``dv/tb/rsc_tb_random.py``. Moving those steps into one
-       function needs a check that the draws of the existing random tests stay the same for every seed, which has not
-       been done.
    * - The mutant table holds 17 faults in control logic and 13 in other logic.
      - Rows m016 and m030 were in other logic and left the table when their lines were gone. A draw of a single row
        takes it from control logic, so their replacements m031 and m032 put control logic two faults above half.

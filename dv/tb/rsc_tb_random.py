@@ -160,6 +160,59 @@ def decode_work(slot, engines, max_iter):
     return 2 * max_iter * (slot.n // engines + 200)
 
 
+def draw_stream(rng, folder, rx, outer, inner, frames, enables, events, draw_seed, number):
+    """Symbols of both channels for the receive path, written to the channel files, with what the checks need."""
+    enable_a, enable_b = enables
+    event, event_channel, event_frame = events
+    frame_len = 64 + rx.n
+
+    # Frames on the receive path: preamble, job frames and enough more that the last is queued
+    total = PREAMBLE + frames + -(-CLOSING_SYMBOLS // frame_len)
+    data = rng.integers(0, 2, (total, rx.k - rx.crc_len)).astype(np.uint8)
+    sent = channel.modulate(encoder.frame_bits(encoder.encode(rx, outer, inner, data)["z"], MARKER))
+    rate = (rx.k - rx.crc_len) / rx.n
+    low = {"general": 6.0, "feedback": 0.5}[inner.kind]
+    high = {"general": 13.0, "feedback": 4.0}[inner.kind]
+    ebn0 = np.full(total, 20.0)
+    erasure = np.zeros(total)
+    for f in range(PREAMBLE, total):
+        ebn0[f] = 40.0 if rng.random() < 0.1 else rng.uniform(low, high)
+        ebn0[f] = max(ebn0[f], ES_N0_MIN - 10.0 * np.log10(rate))
+        erasure[f] = float(rng.choice([0.0, 0.0, 0.0, 0.01, 0.05]))
+    sigma = np.sqrt(1.0 / (2.0 * 10.0 ** (ebn0 / 10.0) * rate))[:, None]
+    noise = np.random.default_rng(draw_seed * 7919 + number)
+    sym_a = channel.quantise(sent + sigma * noise.standard_normal(sent.shape))
+    sym_b = channel.quantise(sent + sigma * noise.standard_normal(sent.shape))
+    if not enable_a:
+        sym_a = rng.integers(-32, 32, sym_a.shape)
+    if not enable_b:
+        sym_b = rng.integers(-32, 32, sym_b.shape)
+    erased_a = np.zeros(sym_a.shape, dtype=bool)
+    erased_b = np.zeros(sym_b.shape, dtype=bool)
+    for f in range(PREAMBLE, total):
+        erased_a[f, 64:] = rng.random(rx.n) < erasure[f]
+        erased_b[f, 64:] = rng.random(rx.n) < erasure[f]
+
+    # The testbench inverts a channel from a frame on, saturating -32 to 31
+    seen = [sym_a.copy(), sym_b.copy()]
+    frame_inverted = np.zeros(total, dtype=bool)
+    if event == "invert":
+        first = PREAMBLE + event_frame
+        flipped = np.clip(-seen[event_channel][first:], -32, 31)
+        seen[event_channel][first:] = flipped
+        if enable_a and enable_b:
+            seen[event_channel][first:] = channel.invert(flipped)
+        elif enables[event_channel]:
+            frame_inverted[first:] = True
+
+    # Channel files, preamble frames apart
+    write(os.path.join(folder, "pre_a.hex"), wire(sym_a[:PREAMBLE].ravel(), erased_a[:PREAMBLE].ravel()))
+    write(os.path.join(folder, "pre_b.hex"), wire(sym_b[:PREAMBLE].ravel(), erased_b[:PREAMBLE].ravel()))
+    write(os.path.join(folder, "chan_a.hex"), wire(sym_a[PREAMBLE:].ravel(), erased_a[PREAMBLE:].ravel()))
+    write(os.path.join(folder, "chan_b.hex"), wire(sym_b[PREAMBLE:].ravel(), erased_b[PREAMBLE:].ravel()))
+    return data, ebn0, erasure, erased_a, erased_b, seen, frame_inverted
+
+
 def draw_phase(rng, engines, folder, number, draw_seed, work_left):
     """Draw one configuration and its jobs, write the vectors and the expected results, return the work used."""
     os.makedirs(folder, exist_ok=True)
@@ -255,51 +308,9 @@ def draw_phase(rng, engines, folder, number, draw_seed, work_left):
     elif event == "invert":
         say("phase %d: channel %s inverted from job frame %d on" % (number, "AB"[event_channel], event_frame))
 
-    # Frames on the receive path: preamble, job frames and enough more that the last is queued
-    total = PREAMBLE + frames + -(-CLOSING_SYMBOLS // frame_len)
-    data = rng.integers(0, 2, (total, rx.k - rx.crc_len)).astype(np.uint8)
-    sent = channel.modulate(encoder.frame_bits(encoder.encode(rx, outer, inner, data)["z"], MARKER))
-    rate = (rx.k - rx.crc_len) / rx.n
-    low = {"general": 6.0, "feedback": 0.5}[inner.kind]
-    high = {"general": 13.0, "feedback": 4.0}[inner.kind]
-    ebn0 = np.full(total, 20.0)
-    erasure = np.zeros(total)
-    for f in range(PREAMBLE, total):
-        ebn0[f] = 40.0 if rng.random() < 0.1 else rng.uniform(low, high)
-        ebn0[f] = max(ebn0[f], ES_N0_MIN - 10.0 * np.log10(rate))
-        erasure[f] = float(rng.choice([0.0, 0.0, 0.0, 0.01, 0.05]))
-    sigma = np.sqrt(1.0 / (2.0 * 10.0 ** (ebn0 / 10.0) * rate))[:, None]
-    noise = np.random.default_rng(draw_seed * 7919 + number)
-    sym_a = channel.quantise(sent + sigma * noise.standard_normal(sent.shape))
-    sym_b = channel.quantise(sent + sigma * noise.standard_normal(sent.shape))
-    if not enable_a:
-        sym_a = rng.integers(-32, 32, sym_a.shape)
-    if not enable_b:
-        sym_b = rng.integers(-32, 32, sym_b.shape)
-    erased_a = np.zeros(sym_a.shape, dtype=bool)
-    erased_b = np.zeros(sym_b.shape, dtype=bool)
-    for f in range(PREAMBLE, total):
-        erased_a[f, 64:] = rng.random(rx.n) < erasure[f]
-        erased_b[f, 64:] = rng.random(rx.n) < erasure[f]
-
-    # The testbench inverts a channel from a frame on, saturating -32 to 31
-    seen = [sym_a.copy(), sym_b.copy()]
-    frame_inverted = np.zeros(total, dtype=bool)
-    if event == "invert":
-        first = PREAMBLE + event_frame
-        flipped = np.clip(-seen[event_channel][first:], -32, 31)
-        seen[event_channel][first:] = flipped
-        enabled = (enable_a, enable_b)
-        if enabled[0] and enabled[1]:
-            seen[event_channel][first:] = channel.invert(flipped)
-        elif enabled[event_channel]:
-            frame_inverted[first:] = True
-
-    # Channel files, preamble frames apart
-    write(os.path.join(folder, "pre_a.hex"), wire(sym_a[:PREAMBLE].ravel(), erased_a[:PREAMBLE].ravel()))
-    write(os.path.join(folder, "pre_b.hex"), wire(sym_b[:PREAMBLE].ravel(), erased_b[:PREAMBLE].ravel()))
-    write(os.path.join(folder, "chan_a.hex"), wire(sym_a[PREAMBLE:].ravel(), erased_a[PREAMBLE:].ravel()))
-    write(os.path.join(folder, "chan_b.hex"), wire(sym_b[PREAMBLE:].ravel(), erased_b[PREAMBLE:].ravel()))
+    data, ebn0, erasure, erased_a, erased_b, seen, frame_inverted = draw_stream(
+        rng, folder, rx, outer, inner, frames, (enable_a, enable_b), (event, event_channel, event_frame),
+        draw_seed, number)
 
     # Tables and settings for the testbench, in hex
     items = [("nu_outer", outer_nu), ("nu_inner", inner_nu), ("rx_slot", rx_slot), ("enable_a", enable_a),
