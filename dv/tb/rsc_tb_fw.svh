@@ -667,8 +667,7 @@ endtask
 task automatic read_stats(output int unsigned stats[STAT_COUNT]);
   for (int i = 0; i < STAT_COUNT; i++) begin
     logic [31:0] value;
-    // Skip 0x41C, which is not mapped
-    if (i == 7) begin
+    if (i == STAT_UNMAPPED) begin
       stats[i] = 0;
       continue;
     end

@@ -76,6 +76,8 @@ localparam int unsigned TABLE_ST_INNER_VALID = 1;
 localparam int unsigned TABLE_ST_OUTER_PENDING = 4;
 localparam int unsigned TABLE_ST_INNER_PENDING = 5;
 localparam int unsigned STAT_COUNT = 16;
+// Counter slot at 0x41C, which is not mapped
+localparam int unsigned STAT_UNMAPPED = 7;
 
 // Error log sources and codes
 localparam logic [3:0] ERR_SRC_CPL_WRITE = 4'd1;

@@ -102,7 +102,7 @@ task automatic test_reg_reset();
     reg_expect(REG_TRELLIS_INNER + 12'(4 * e), 0, '1, "TRELLIS_INNER");
   end
   for (logic [11:0] a = REG_TABLE_CFG; a <= REG_TABLE_STATUS; a += 4) reg_expect(a, 0, '1, "table control");
-  for (int i = 0; i < STAT_COUNT; i++) if (i != 7) reg_expect(REG_STAT_BASE + 12'(4 * i), 0, '1, "statistics");
+  for (int i = 0; i < STAT_COUNT; i++) if (i != STAT_UNMAPPED) reg_expect(REG_STAT_BASE + 12'(4 * i), 0, '1, "statistics");
   for (logic [11:0] a = REG_ERR_INFO; a <= REG_ERR_POP; a += 4) reg_expect(a, 0, '1, "error log");
   if (irq !== 1'b0) fail("irq high after reset");
 
