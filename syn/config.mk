@@ -129,6 +129,13 @@ DIE_SIDE_rsc_job_engine_pnr = 900
 # Metal2 shorts and spacing, so it gets the output packer's density and layer settings.
 PLACE_DENSITY_rsc_job_engine_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_job_engine_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
+# The reliability update's two runs at 35 % utilization and a density of 0.6 did not finish
+# detailed routing (7,215 violations after the second pass). Each bit of xchg_delta and xchg_win
+# drives every stage of its state, so it gets a sparser core and the output packer's density and
+# layer settings.
+CORE_UTILIZATION_rsc_rtu_pnr = 25
+PLACE_DENSITY_rsc_rtu_pnr = 0.4
+GRT_LAYER_ADJUSTMENT_rsc_rtu_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 ifeq ($(DESIGN_NAME),rsc_job_engine_pnr)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
