@@ -121,6 +121,10 @@ HOLD_SLACK_MARGIN_rsc_encoder_pnr = 0.3
 # make pnr DESIGN=rsc_iter_ctrl_pnr ends without overflow.
 DIE_SIDE_rsc_iter_ctrl_pnr = 1700
 
+# The large build's decision memory (rsc_dec_mem at S = 8) has 16 macros of 784 um by 64 um in
+# two columns of four facing pairs, which need a 1,800 um die.
+DIE_SIDE_rsc_dec_mem = 1800
+
 # The job engine's 5,575 port bits would need a 1,270 um die two tracks apart, so they sit one
 # track apart on Metal2 and Metal3, which needs about 640 um. Its cells then set the die: the
 # 13,821 cells (0.264 mm^2) of a plain Yosys mapping fill 36 % of the core of a 900 um die.
