@@ -67,7 +67,7 @@ Implementation and sign-off
      - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. The
        large build of this tree meets 64 MHz with 6.487 ns of setup slack, and the small build met it with 4.075 ns on
        an earlier tree, so no path was fixed in the RTL. Wire delay, the reset net and hold at both corners are checked
-       only by ``make pnr``, and only for the units whose layout has finished (README, section Layout).
+       only by ``make pnr``, and only for the units whose layout has finished (Implementation, section Layout).
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
@@ -89,8 +89,8 @@ Implementation and sign-off
    * - CI misses its half hour when it shares the machine, and its time on a 2-core machine is estimated, not
        measured.
      - ``bash .ci/run`` of this tree took 33 min 35 s on 8 cores with 164 minutes of CPU time, while unit layouts ran
-       beside it for its first 27 minutes, so it is estimated at about 82 minutes on 2 cores (README, section
-       Results). An earlier tree took 19 min 35 s beside one layout. The C++ builds of the testbenches take about half of the test
+       beside it for its first 27 minutes, so it is estimated at about 82 minutes on 2 cores (Implementation, section
+       CI time). An earlier tree took 19 min 35 s beside one layout. The C++ builds of the testbenches take about half of the test
        step's CPU time, the simulations a fifth and the reference model's vector generation a sixth.
    * - The main initial block of the top-level testbench compiles to one C++ file of 40 MB (53 MB with coverage),
        because Verilator inlines every task into its caller.
@@ -125,23 +125,24 @@ Implementation and sign-off
        the routing around those nets. A third run, with a sparser core and more of Metal2 and Metal3 held back in
        global routing, has not been made.
    * - The output packer has not been laid out since its read data was registered.
-     - It passed ``make pnr`` on an earlier tree (README, section Layout). It now registers its decision words with
-       their parity and compare one clock after the memory read. The register-to-register paths are shorter than
-       before, and the new layout has not been run.
+     - It passed ``make pnr`` on an earlier tree (Implementation, section Layout). It now registers its decision
+       words with their parity and compare one clock after the memory read. The register-to-register paths are
+       shorter than before, and the new layout has not been run.
    * - The metric manager's layout figures do not come from a plain ``make pnr DESIGN=rsc_metric_manager`` of this
        tree.
      - Its floorplan had the core 17.5 um inside the die, where ``syn/config.mk`` now gives 20 um, and its detailed
        routing was run again from its global route with the flow's ``do-5_2_route`` and ``do-finish`` steps.
    * - The output packer passes only with its third run's settings.
      - Its first two runs, at a placement density of 0.6, did not finish detailed routing. The third, at 0.4 and with
-       more of Metal2 and Metal3 left free in global routing, passes (README, section Layout).
+       more of Metal2 and Metal3 left free in global routing, passes (Implementation, section Layout).
    * - The mutant table holds 17 faults in control logic and 13 in other logic.
      - Rows m016 and m030 were in other logic and left the table when their lines were gone. A draw of a single row
        takes it from control logic, so their replacements m031 and m032 put control logic two faults above half.
        Rows leave the table only when they do not build or their line is gone.
-   * - The README's commands for the curves of the general inner code do not give the worker count of their runs.
+   * - The commands for the curves of the general inner code (Implementation, section Reference model curves) do not
+       give the worker count of their runs.
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point
-       (576 and 672 in those rows) depends on ``--workers``, which the commands leave at the machine's core count.
+       (576 and 672 in those runs) depends on ``--workers``, which the commands leave at the machine's core count.
    * - The gate-level testbench of ``make gate-sim`` has no bound checkers and no extrinsic monitor, and only
        ``top_desc_err`` and ``top_decode_single`` are run on the netlist.
      - Both bind into the RTL hierarchy, which the netlist does not have. The tests check their completions, error
