@@ -187,12 +187,12 @@ Layout
 ------
 
 ``make pnr DESIGN=<unit>_pnr`` lays out one unit of the large build with the OpenROAD flow at 64 MHz. It is timed at
-the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners against ``syn/rsc.sdc``, which gives every port a maximum
+the slow (1.08 V, 125 C) and fast (1.32 V, -55 C) corners against ``syn/rsc.sdc``, which gives every port a maximum
 delay of 4.0 ns and a minimum delay of 0.5 ns. A setting that differs between units is given in ``syn/config.mk`` by a
 variable named after the layout top, such as ``DIE_SIDE_rsc_encoder_pnr``, and ``PNR_STEP=place`` stops the run after
 placement.
 
-The full design is far past 40,000 cells (about 130,000 cells per SISO engine and 1.32 million for the large build, see
+The full design is far past 40,000 cells (about 130,000 cells per SISO engine and 1.18 million for the large build, see
 the section Synthesis and timing), so ``make pnr`` lays it out one unit at a time from the one config in
 ``syn/config.mk`` and the one SDC in ``syn/rsc.sdc``. ``DESIGN`` names the unit's layout top in ``syn/units/``, such
 as ``rsc_frame_sync_pnr``. Each layout top has flat ports, because the flow's frontend refuses interface ports at the
