@@ -30,7 +30,8 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
      - high
      - The tail is always 4 steps, so N = 2(K + 4) and K = 8,192 at rate 1/2 is legal on both builds with any outer
        code. S dividing N stays a descriptor check (DESC_ERR), and the Interface specification lists the legal sizes.
-     - ``dp_k8192_r12`` (4-state outer code, both builds), ``ctrl_jobs`` and ``top_desc_err`` (S not dividing N)
+     - ``dp_k8192_r12`` (4-state outer code, both builds), ``ctrl_jobs`` and ``top_desc_err`` (S not dividing N, with
+       no data read or write)
    * - 2
      - A descriptor was checked at fetch and its slot latched at dispatch, with the frame captured earlier still. A slot
        commit in between let a job decode with another N, or one that S no longer divides.
@@ -43,15 +44,17 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
        completed OK with a corrupt frame.
      - high
      - Edge tables have shadow and active copies. A table commit takes effect only when no job is in flight.
-     - ``top_table_commit``, ``regfile_trellis``
+     - ``top_table_commit`` (ENCODE jobs before and after an inner table commit, an outer commit pending until a
+       DECODE job ends), ``regfile_trellis`` (active copies unchanged while a job is in flight)
    * - 4
      - With jobs overlapping and completions in order, a failing job behind a long one waited thousands of cycles for its
        completion, past the 256-cycle bound.
      - high
      - Jobs run one at a time and the end-of-job pass runs at 64 bits per clock. The budget carries about 300 clocks a
        job and still meets the throughput targets.
-     - ``ctrl_errors`` (bound measured for every stop cause), ``top_abort``, ``top_bus_err_data``, ``top_parity``,
-       ``dp_abort_inner``, ``top_throughput_large``, ``top_throughput_small``
+     - ``ctrl_errors`` (bound measured for every stop cause), ``top_abort``, ``top_bus_err_desc``,
+       ``top_bus_err_data``, ``top_bus_err_cpl``, ``top_parity``, ``dp_abort_inner``, ``top_throughput_large``,
+       ``top_throughput_small``
    * - 5
      - A full completion ring had no head register, so completions could overwrite unreaped entries, and an error
        response to a completion write halted the rings without bound and without an entry.
@@ -66,7 +69,8 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
      - high
      - Iteration 1 counts as changed and the compare starts at iteration 2. No SRAM word is read before the current job
        or frame wrote it.
-     - ``top_first_job_stable``, ``dp_stop_stable``, the written-before-read checkers of the RAM arrays
+     - ``top_first_job_stable``, ``dp_stop_stable``, the written-before-read assertions on the decoder memories and
+       the LLR store
    * - 7
      - Decision words shared by two engines at segment edges were written by two masked writes, each with its own parity
        bit, so the stored parity was wrong on almost every job.
@@ -74,7 +78,7 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
      - Every engine writes whole words into its own decision bank from word 0, and the output packer realigns the
        segments.
      - ``dp_k8192_r12``, ``dp_k64_r12`` (parity checked), ``dp_parity_dec``, the one-writer assertion on the decision
-       memory
+       memory and the RAM wrapper's assertion that no write splits a parity lane
    * - 8
      - A table exported with the newest bit at the MSB failed the convention check, so every job on it completed
        DESC_ERR.
@@ -86,14 +90,16 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
        in the same clock.
      - low
      - Banks are addressed by word, and the reader takes a one-clock bubble at each bank crossing.
-     - the one-access-per-bank assertions, run by ``dp_k8192_r12`` (odd W) and ``dp_k68_r12_even`` (even W)
+     - ``dp_k8192_r12`` on the large build (W = 2,049) and ``dp_k68_r12_even`` (W = 18), which compare every
+       extrinsic with the model and run the one-access-per-bank assertions. The reader sends one word address to
+       all banks, so a value pair read across a bank crossing would show as a wrong extrinsic.
    * - 10
      - A programmable CRC unrolled bit by bit over 64 bits is about 160 FO4 deep, past the 15.6 ns clock.
      - medium
      - The CRC runs 64 bits per clock from a column matrix that the job engine derives for every job, eight columns per
        clock, from the CRC length and polynomial the job latched.
      - ``crc64`` (all three lengths against the model), ``ctrl_crc_derive`` (every length against an independent
-       derivation), ``make synth BUILD=small`` (10.43 ns of setup slack into the CRC register before placement)
+       derivation), ``make synth`` on both builds (no failing path)
    * - 11
      - A slip or inversion on one demodulator alone made the ingress pair misaligned or cancelling symbols for good, and
        the synchronizer, seeing only the sum, could not repair it.

@@ -74,6 +74,56 @@ writes the job's latched slot, both trellises and the LLRs read to ``monitor/job
 which has its own tests. A job that ends with ABORTED, PARITY or BUS_ERR is compared up to its last completed outer
 half, and DESC_ERR and SYNC_LOST jobs start no decode.
 
+Checks in every run
+-------------------
+
+Three checks are made in every test whose testbench contains the unit concerned, whatever else the test does.
+
+=======================================  ======================================================================================
+Check                                    How it is made
+=======================================  ======================================================================================
+Every hard decision, extrinsic,          The extrinsic monitor compares every DECODE job of ``rsc_tb_top`` with the model.
+iteration count and status match the     ``rsc_dp_tb`` compares every extrinsic of every half, every decision, ``iters_used``,
+model                                    ``corrected_bits``, the status and the output words, and ``rsc_siso_tb`` compares
+                                         every engine output with the model's engine
+Every posted job gets exactly one        The monitors of ``rsc_tb_top`` fail a descriptor fetched out of ring order or before
+completion, in order                     the previous completion write has its OKAY response, a completion written to any entry
+                                         but the next or over an entry not yet reaped, and a completion whose ``sq_index`` is
+                                         not that of the next job. At the end of every test the jobs posted, the completions
+                                         written and the completions reaped must be equal. ``rsc_ctrl_tb`` matches every
+                                         completion with the job it expects in order, and ``rsc_job_engine_chk`` asserts that
+                                         fetches never lead completions by more than one
+Normalization never changes a metric     ``a_difference_kept`` and ``a_no_borrow`` in ``rsc_metric_manager_chk``, which is bound
+difference                               to every metric manager of the SISO, datapath and top-level testbenches
+=======================================  ======================================================================================
+
+Corner cases
+------------
+
+Each corner case of the test plan is checked by the tests below, and every decode among them is compared value by
+value with the model.
+
+=======================================  ======================================================================================
+Corner case                              Tests
+=======================================  ======================================================================================
+zero-difference ties                     ``siso_corner`` (inputs of -1, 0 and +1 on every code size, so that most compares
+                                         are ties, each engine output against the model's engine)
+a segment made entirely of erasures      ``dp_erased_segment_large`` and ``dp_erased_segment_small`` (the channel values of
+                                         exactly one segment set to 0), ``top_erasure_frame`` and ``dp_crc_fail`` (a whole
+                                         frame of erasures, which must fail its CRC)
+a marker straddling the ping-pong swap   ``rx_swap`` (a late consumer, and the test fails unless a marker waited inside the
+                                         store for a free buffer)
+an abort during the final completion     ``top_abort_late`` (aborts of the completing job and of the next one, written as the
+write                                    completion write starts, change neither), ``top_abort_cpl_edge`` (aborts swept across
+                                         the start of the completion write), ``ctrl_errors`` (late abort)
+a parity error mid-iteration             ``dp_parity_o2i``, ``dp_parity_dec``, ``top_parity``, ``top_parity_memories``
+tail bits in the last segment's warm-up  ``dp_tail_warm_up`` (``f1`` and ``f2`` chosen so that an inner position of the last
+                                         segment's warm-up reads an outer tail bit on both builds), ``top_cover_warm_up``
+=======================================  ======================================================================================
+
+The decoder's cover point for the last case reads ``f1`` and ``f2`` from the slot. ``rsc_dp_tb`` leaves them unset,
+because the datapath uses only the derived start values, so only ``top_cover_warm_up`` hits the point.
+
 Closure tests
 -------------
 
@@ -270,6 +320,32 @@ Test                        What it does
 ``top_cover_sync_lost``     stops the markers for longer than the flywheel and decodes until a job completes with
                             SYNC_LOST
 ==========================  ===================================================================================
+
+Formal proofs
+-------------
+
+``make formal`` proves three properties with SymbiYosys at small sizes, and the Formal verification guide gives their
+harnesses, sizes and limits. Every proof uses ``abc pdr`` and holds without a depth bound. Each property is also written
+as concurrent SVA in a checker that ``dv/chk.f`` binds into every simulation of its unit.
+
+==================================  ========================  =====================================================
+Property                            Unit                      Sizes
+==================================  ========================  =====================================================
+bank conflict-freedom               ``rsc_qpp_gen``           S of 2, 4 and 8, N from 16 to 56
+normalization safety                ``rsc_metric_manager``    B = 8, trellises of 2 and 4 states
+completion progress and order       ``rsc_job_engine``        rings of 2 and 4 entries, memory answering within 2
+                                                              cycles
+==================================  ========================  =====================================================
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults drawn by ``dv/mutants/draw_mutants.py`` across the units,
+each with its old text, its new text and the test that must catch it. ``make mutants`` applies each row to a copy of
+the RTL and runs that test. A mutant is killed only by a check of the
+test or by its cycle watchdog. A survivor must be proved equivalent with eqy (``dv/mutants/equivalent.tsv`` names the
+proof) or be one of at most two waived with a reason in ``dv/mutants/waivers.tsv``. The README's Results table gives the
+latest run.
 
 Concurrent requests
 -------------------
