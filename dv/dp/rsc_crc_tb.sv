@@ -2,13 +2,13 @@
 
 module rsc_crc_tb;
   import rsc_pkg::*;
+  import rsc_tb_util_pkg::*;
 
   parameter int unsigned S = 8;
 
   localparam int unsigned BITS_W = $clog2(DEC_WORD_W + 1);
-  localparam int unsigned MAX_CYCLES = 1_000_000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
   logic init = 1'b0;
   logic valid = 1'b0;
@@ -17,17 +17,11 @@ module rsc_crc_tb;
   crc_len_e crc_len;
   logic [CRC_COLS-1:0][CRC_MAX_W-1:0] cols;
   logic [CRC_MAX_W-1:0] crc;
-  int cycles = 0;
 
-  always #5 clk = !clk;
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > MAX_CYCLES) begin
-      $display("FAIL: watchdog after %0d cycles", cycles);
-      $finish;
-    end
-  end
+  rsc_tb_clock u_clock (
+      .clk  (clk),
+      .cycle()
+  );
 
   rsc_crc64 dut (
       .clk    (clk),
@@ -43,35 +37,16 @@ module rsc_crc_tb;
 
   initial begin
     string dir;
-    string command;
     int fd;
     int cases;
     int errors;
-    int seed;
+    int unsigned seed;
 
     errors = 0;
-    seed   = 1;
-    if (!$value$plusargs("out=%s", dir)) begin
-      $display("FAIL: no +out= folder");
-      $finish;
-    end
-    void'($value$plusargs("seed=%d", seed));
-    command = $sformatf(
-        "python3 dv/dp/unit_vectors.py crc --build %s --seed %0d --out %s --cases 24",
-        (S == S_LARGE) ? "large" : "small",
-        seed,
-        dir
-    );
-    $display("%s", command);
-    if ($system(command) != 0) begin
-      $display("FAIL: vector generation failed");
-      $finish;
-    end
-    fd = $fopen({dir, "/crc_vectors.txt"}, "r");
-    if (fd == 0 || $fscanf(fd, "%d", cases) != 1) begin
-      $display("FAIL: cannot read crc_vectors.txt");
-      $finish;
-    end
+    dir = out_folder();
+    seed = plusarg_seed();
+    make_vectors("dv/dp/unit_vectors.py crc --cases 24", S, seed, dir);
+    fd = open_vectors({dir, "/crc_vectors.txt"}, cases);
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -116,11 +91,7 @@ module rsc_crc_tb;
     end
     $fclose(fd);
 
-    if (errors == 0) begin
-      $display("PASS: %0d cases", cases);
-    end else begin
-      $display("FAIL: %0d mismatches", errors);
-    end
+    report_cases(cases, errors);
     $finish;
   end
 

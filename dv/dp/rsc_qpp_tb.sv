@@ -2,13 +2,13 @@
 
 module rsc_qpp_tb;
   import rsc_pkg::*;
+  import rsc_tb_util_pkg::*;
 
   parameter int unsigned S = 8;
 
   localparam int unsigned LANE_W = (S > 1) ? $clog2(S) : 1;
-  localparam int unsigned MAX_CYCLES = 1_000_000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
   logic load = 1'b0;
   logic advance = 1'b0;
@@ -22,17 +22,11 @@ module rsc_qpp_tb;
   logic active;
   logic [S-1:0][LANE_W-1:0] bank;
   logic [W_W-1:0] offset;
-  int cycles = 0;
 
-  always #5 clk = !clk;
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > MAX_CYCLES) begin
-      $display("FAIL: watchdog after %0d cycles", cycles);
-      $finish;
-    end
-  end
+  rsc_tb_clock u_clock (
+      .clk  (clk),
+      .cycle()
+  );
 
   rsc_qpp_gen #(
       .S(S)
@@ -55,38 +49,19 @@ module rsc_qpp_tb;
 
   initial begin
     string dir;
-    string command;
     int fd;
     int cases;
     int errors;
     int steps;
     int n;
     int value;
-    int seed;
+    int unsigned seed;
 
     errors = 0;
-    seed   = 1;
-    if (!$value$plusargs("out=%s", dir)) begin
-      $display("FAIL: no +out= folder");
-      $finish;
-    end
-    void'($value$plusargs("seed=%d", seed));
-    command = $sformatf(
-        "python3 dv/dp/unit_vectors.py qpp --build %s --seed %0d --out %s",
-        (S == S_LARGE) ? "large" : "small",
-        seed,
-        dir
-    );
-    $display("%s", command);
-    if ($system(command) != 0) begin
-      $display("FAIL: vector generation failed");
-      $finish;
-    end
-    fd = $fopen({dir, "/qpp_vectors.txt"}, "r");
-    if (fd == 0 || $fscanf(fd, "%d", cases) != 1) begin
-      $display("FAIL: cannot read qpp_vectors.txt");
-      $finish;
-    end
+    dir = out_folder();
+    seed = plusarg_seed();
+    make_vectors("dv/dp/unit_vectors.py qpp", S, seed, dir);
+    fd = open_vectors({dir, "/qpp_vectors.txt"}, cases);
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -148,11 +123,7 @@ module rsc_qpp_tb;
     end
     $fclose(fd);
 
-    if (errors == 0) begin
-      $display("PASS: %0d cases", cases);
-    end else begin
-      $display("FAIL: %0d mismatches", errors);
-    end
+    report_cases(cases, errors);
     $finish;
   end
 
