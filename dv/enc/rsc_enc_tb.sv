@@ -2,6 +2,7 @@
 
 module rsc_enc_tb;
   import rsc_pkg::*;
+  import rsc_tb_util_pkg::*;
 
   parameter int unsigned S = 8;
 
@@ -18,10 +19,16 @@ module rsc_enc_tb;
   localparam int EV_PARITY = 4;
   localparam int EV_RESET = 5;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
+  longint unsigned cycle;
 
-  always #5 clk = !clk;
+  rsc_tb_clock #(
+      .MAX_CYCLES(MAX_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // Encoder and its surroundings
   rsc_job_if job ();
@@ -37,40 +44,6 @@ module rsc_enc_tb;
   logic m_mod_tlast;
   logic [0:0] m_mod_tuser;
 
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic awready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic wready;
-  logic [AXI_ID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-  logic [AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [AXI_LEN_W-1:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic arvalid;
-  logic arready;
-  logic [AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rlast;
-  logic rvalid;
-  logic rready;
-
   rsc_encoder dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -84,84 +57,13 @@ module rsc_enc_tb;
       .m_mod_tuser (m_mod_tuser)
   );
 
-  rsc_axi_mgr u_axi_mgr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .desc_rd      (desc_rd),
-      .enc_rd       (enc_rd),
-      .cpl_wr       (cpl_wr),
-      .dma_wr       (dma_wr),
-      .m_axi_awid   (awid),
-      .m_axi_awaddr (awaddr),
-      .m_axi_awlen  (awlen),
-      .m_axi_awsize (awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_awcache(awcache),
-      .m_axi_awprot (awprot),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_wdata  (wdata),
-      .m_axi_wstrb  (wstrb),
-      .m_axi_wlast  (wlast),
-      .m_axi_wvalid (wvalid),
-      .m_axi_wready (wready),
-      .m_axi_bid    (bid),
-      .m_axi_bresp  (bresp),
-      .m_axi_bvalid (bvalid),
-      .m_axi_bready (bready),
-      .m_axi_arid   (arid),
-      .m_axi_araddr (araddr),
-      .m_axi_arlen  (arlen),
-      .m_axi_arsize (arsize),
-      .m_axi_arburst(arburst),
-      .m_axi_arcache(arcache),
-      .m_axi_arprot (arprot),
-      .m_axi_arvalid(arvalid),
-      .m_axi_arready(arready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (rready)
-  );
-
-  rsc_tb_axi_mem mem (
+  rsc_tb_mgr_mem bus (
       .clk    (clk),
       .rst_n  (rst_n),
-      .awid   (awid),
-      .awaddr (awaddr),
-      .awlen  (awlen),
-      .awsize (awsize),
-      .awburst(awburst),
-      .awcache(awcache),
-      .awprot (awprot),
-      .awvalid(awvalid),
-      .awready(awready),
-      .wdata  (wdata),
-      .wstrb  (wstrb),
-      .wlast  (wlast),
-      .wvalid (wvalid),
-      .wready (wready),
-      .bid    (bid),
-      .bresp  (bresp),
-      .bvalid (bvalid),
-      .bready (bready),
-      .arid   (arid),
-      .araddr (araddr),
-      .arlen  (arlen),
-      .arsize (arsize),
-      .arburst(arburst),
-      .arcache(arcache),
-      .arprot (arprot),
-      .arvalid(arvalid),
-      .arready(arready),
-      .rid    (rid),
-      .rdata  (rdata),
-      .rresp  (rresp),
-      .rlast  (rlast),
-      .rvalid (rvalid),
-      .rready (rready)
+      .desc_rd(desc_rd),
+      .enc_rd (enc_rd),
+      .cpl_wr (cpl_wr),
+      .dma_wr (dma_wr)
   );
 
   rsc_tb_mod_sink sink (
@@ -197,9 +99,8 @@ module rsc_enc_tb;
   // Test state
   string dir;
   string case_name;
-  int unsigned seed = 1;
+  int unsigned seed;
   int errors = 0;
-  longint unsigned cycle = 0;
   logic [127:0] cfg[CFG_VALUES];
   logic [63:0] words[$];
   bit frame[$];
@@ -207,22 +108,12 @@ module rsc_enc_tb;
   int unsigned burst_words[$];
   bit start_at_release = 1'b0;
 
-  always_ff @(posedge clk) cycle <= cycle + 1;
-
   task automatic fail(input string text);
     errors++;
     if (errors <= 30) begin
       $display("FAIL: [%0d] %s", cycle, text);
     end
   endtask
-
-  // Global watchdog
-  always @(posedge clk) begin
-    if (cycle > longint'(MAX_CYCLES)) begin
-      $display("FAIL: watchdog, %0d cycles", cycle);
-      $finish;
-    end
-  end
 
   // Encoder read requests, for the start address of a failing burst
   always @(posedge clk) begin
@@ -317,12 +208,12 @@ module rsc_enc_tb;
     job.in_addr = AXI_ADDR_W'(cfg[8]);
     job.frame = '0;
     marker = MARKER_LEN'(cfg[12]);
-    foreach (words[i]) mem.poke(AXI_ADDR_W'(cfg[8]) + 64'(8 * i), words[i]);
+    foreach (words[i]) bus.mem.poke(AXI_ADDR_W'(cfg[8]) + 64'(8 * i), words[i]);
 
     // Fill the unused top of the last word, the encoder must ignore it
     data_bits = int'(cfg[0]) - 8 * int'(cfg[3]) - ((cfg[3] != 0) ? 8 : 0);
     if (data_bits % AXI_DATA_W != 0) begin
-      mem.poke(AXI_ADDR_W'(cfg[8]) + 64'(8 * (words.size() - 1)),
+      bus.mem.poke(AXI_ADDR_W'(cfg[8]) + 64'(8 * (words.size() - 1)),
                words[$] | ({$urandom, $urandom} << (data_bits % AXI_DATA_W)));
     end
   endtask
@@ -374,7 +265,7 @@ module rsc_enc_tb;
     // Arm a read error on one data word
     err_word_addr = AXI_ADDR_W'(cfg[8]) + AXI_ADDR_W'(8 * event_arg0);
     if (event_kind == EV_BUS_ERR) begin
-      mem.inject_error(1'b0, err_word_addr, err_word_addr + 7, 2'(event_arg1), 1);
+      bus.mem.inject_error(1'b0, err_word_addr, err_word_addr + 7, 2'(event_arg1), 1);
     end
 
     // Start in the first cycle after a reset, or after the gap
@@ -444,11 +335,11 @@ module rsc_enc_tb;
                      sink.bits.size() - bits_before);
             rst_n <= 1'b0;
             repeat (3 + $urandom_range(4)) @(posedge clk);
-            if (m_mod_tvalid || enc_rd.req_valid || arvalid || job.done) begin
+            if (m_mod_tvalid || enc_rd.req_valid || bus.arvalid || job.done) begin
               fail($sformatf("%s: a port is active in reset", what));
             end
             sink.clear();
-            mem.clear_errors();
+            bus.mem.clear_errors();
             if (index + 1 < total) begin
               start_at_release = 1'b1;
             end else begin
@@ -460,8 +351,7 @@ module rsc_enc_tb;
         default: ;
       endcase
     end
-    event_cycle = (event_kind == EV_BUS_ERR) ? mem.last_injected_cycle - mem.cycle + cycle :
-        event_cycle;
+    if (event_kind == EV_BUS_ERR) event_cycle = bus.mem.last_injected_cycle - bus.mem.cycle + cycle;
 
     // Completion fields
     if (int'(job.done_status) != expect_status) begin
@@ -470,8 +360,8 @@ module rsc_enc_tb;
     if (job.done_iters != '0 || job.done_corrected != '0) begin
       fail($sformatf("%s: iterations or corrected bits not 0", what));
     end
-    if (mem.ar_q.size() != 0) begin
-      fail($sformatf("%s: done with %0d reads outstanding", what, mem.ar_q.size()));
+    if (bus.mem.ar_q.size() != 0) begin
+      fail($sformatf("%s: done with %0d reads outstanding", what, bus.mem.ar_q.size()));
     end
     if (event_kind == EV_ABORT_STREAM || event_kind == EV_ABORT_FILL || event_kind == EV_BUS_ERR) begin
       if (cycle - event_cycle > longint'(RECOVERY_LIMIT)) begin
@@ -551,7 +441,7 @@ module rsc_enc_tb;
              event_arg1
              ));
       end
-      mem.clear_errors();
+      bus.mem.clear_errors();
     end
     if (event_kind == EV_PARITY) begin
       expect_addr = AXI_ADDR_W'(int'(event_arg0) / dut.ILV_WORD_W);
@@ -576,37 +466,18 @@ module rsc_enc_tb;
   initial begin
     int fd;
     int total;
-    string command;
 
-    if (!$value$plusargs("out=%s", dir)) begin
-      $display("FAIL: no +out= folder");
-      $finish;
-    end
+    dir = out_folder();
     if (!$value$plusargs("case=%s", case_name)) begin
       $display("FAIL: no +case= name");
       $finish;
     end
-    void'($value$plusargs("seed=%d", seed));
+    seed = plusarg_seed();
     void'($urandom(seed));
 
     // Make the model vectors of this case
-    command = $sformatf(
-        "python3 dv/enc/enc_vectors.py --case %s --build %s --seed %0d --out %s",
-        case_name,
-        (S == S_LARGE) ? "large" : "small",
-        seed,
-        dir
-    );
-    $display("[0] %s", command);
-    if ($system(command) != 0) begin
-      $display("FAIL: vector generation failed");
-      $finish;
-    end
-    fd = $fopen(file_name("jobs.txt"), "r");
-    if (fd == 0 || $fscanf(fd, "%d", total) != 1) begin
-      $display("FAIL: cannot read %s", file_name("jobs.txt"));
-      $finish;
-    end
+    make_vectors({"dv/enc/enc_vectors.py --case ", case_name}, S, seed, dir);
+    fd = open_vectors(file_name("jobs.txt"), total);
     $fclose(fd);
 
     // Idle job interface
@@ -624,9 +495,9 @@ module rsc_enc_tb;
     end
     repeat (20) @(posedge clk);
 
-    if (mem.errors != 0 || sink.errors != 0) begin
-      fail($sformatf("bus models reported %0d memory and %0d stream errors", mem.errors, sink.errors
-           ));
+    if (bus.mem.errors != 0 || sink.errors != 0) begin
+      fail($sformatf("bus models reported %0d memory and %0d stream errors", bus.mem.errors,
+                     sink.errors));
     end
     if (errors == 0) begin
       $display("PASS: %0d encode jobs of case %s match the reference model", total, case_name);
