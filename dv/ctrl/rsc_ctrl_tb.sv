@@ -4,6 +4,7 @@ module rsc_ctrl_tb #(
     parameter int unsigned S = 8
 );
   import rsc_pkg::*;
+  import rsc_tb_util_pkg::selected;
 
   localparam longint unsigned WATCHDOG_CYCLES = 1500000;
   localparam longint unsigned BOUND_CYCLES = 256;
@@ -59,41 +60,6 @@ module rsc_ctrl_tb #(
   rsc_job_if dec_job ();
   rsc_job_if enc_job ();
 
-  // AXI bus
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic awready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic wready;
-  logic [AXI_ID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-  logic [AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [AXI_LEN_W-1:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic arvalid;
-  logic arready;
-  logic [AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rlast;
-  logic rvalid;
-  logic rready;
-
   rsc_job_engine u_engine (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -106,84 +72,13 @@ module rsc_ctrl_tb #(
       .enc    (enc_job)
   );
 
-  rsc_axi_mgr u_mgr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .desc_rd      (desc_rd),
-      .enc_rd       (enc_rd),
-      .cpl_wr       (cpl_wr),
-      .dma_wr       (dma_wr),
-      .m_axi_awid   (awid),
-      .m_axi_awaddr (awaddr),
-      .m_axi_awlen  (awlen),
-      .m_axi_awsize (awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_awcache(awcache),
-      .m_axi_awprot (awprot),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_wdata  (wdata),
-      .m_axi_wstrb  (wstrb),
-      .m_axi_wlast  (wlast),
-      .m_axi_wvalid (wvalid),
-      .m_axi_wready (wready),
-      .m_axi_bid    (bid),
-      .m_axi_bresp  (bresp),
-      .m_axi_bvalid (bvalid),
-      .m_axi_bready (bready),
-      .m_axi_arid   (arid),
-      .m_axi_araddr (araddr),
-      .m_axi_arlen  (arlen),
-      .m_axi_arsize (arsize),
-      .m_axi_arburst(arburst),
-      .m_axi_arcache(arcache),
-      .m_axi_arprot (arprot),
-      .m_axi_arvalid(arvalid),
-      .m_axi_arready(arready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (rready)
-  );
-
-  rsc_tb_axi_mem u_mem (
+  rsc_tb_mgr_mem bus (
       .clk    (clk),
       .rst_n  (rst_n),
-      .awid   (awid),
-      .awaddr (awaddr),
-      .awlen  (awlen),
-      .awsize (awsize),
-      .awburst(awburst),
-      .awcache(awcache),
-      .awprot (awprot),
-      .awvalid(awvalid),
-      .awready(awready),
-      .wdata  (wdata),
-      .wstrb  (wstrb),
-      .wlast  (wlast),
-      .wvalid (wvalid),
-      .wready (wready),
-      .bid    (bid),
-      .bresp  (bresp),
-      .bvalid (bvalid),
-      .bready (bready),
-      .arid   (arid),
-      .araddr (araddr),
-      .arlen  (arlen),
-      .arsize (arsize),
-      .arburst(arburst),
-      .arcache(arcache),
-      .arprot (arprot),
-      .arvalid(arvalid),
-      .arready(arready),
-      .rid    (rid),
-      .rdata  (rdata),
-      .rresp  (rresp),
-      .rlast  (rlast),
-      .rvalid (rvalid),
-      .rready (rready)
+      .desc_rd(desc_rd),
+      .enc_rd (enc_rd),
+      .cpl_wr (cpl_wr),
+      .dma_wr (dma_wr)
   );
 
   // The decoder stub only writes and the encoder stub only reads
@@ -355,9 +250,9 @@ module rsc_ctrl_tb #(
     u_enc.iters = 0;
     u_enc.corrected = 0;
     u_enc.parity_at = 0;
-    u_mem.read_latency = 40;
-    u_mem.write_latency = 40;
-    u_mem.clear_errors();
+    bus.mem.read_latency = 40;
+    bus.mem.write_latency = 40;
+    bus.mem.clear_errors();
   endtask
 
   // Reset everything and bring the rings up empty
@@ -383,10 +278,10 @@ module rsc_ctrl_tb #(
     logic [63:0] addr;
     word0 = {tag, 6'd0, stop_mask, 3'd0, 5'(max_iter), 6'd0, 2'(slot), opcode};
     addr  = SQ_BASE + 64'(sq_tail * 32);
-    u_mem.poke(addr, word0);
-    u_mem.poke(addr + 8, out_addr);
-    u_mem.poke(addr + 16, in_addr);
-    u_mem.poke(addr + 24, 64'h0);
+    bus.mem.poke(addr, word0);
+    bus.mem.poke(addr + 8, out_addr);
+    bus.mem.poke(addr + 16, in_addr);
+    bus.mem.poke(addr + 24, 64'h0);
     sq_tail = (sq_tail + 1) % (1 << SQ_LOG2);
     posted++;
     ctl.sq_tail <= 16'(sq_tail);
@@ -427,6 +322,15 @@ module rsc_ctrl_tb #(
     return f;
   endfunction
 
+  // Data buffers of the job at a submission index
+  function automatic logic [63:0] out_buffer(int unsigned index);
+    return OUT_BASE + 64'(index * 4096);
+  endfunction
+
+  function automatic logic [63:0] in_buffer(int unsigned index);
+    return IN_BASE + 64'(index * 4096);
+  endfunction
+
   // Post a DECODE with its frame and the outcome the specification gives
   task automatic decode_job(int unsigned slot, logic [31:0] tag, status_e status, bit ran);
     frame_rec_t  f;
@@ -435,14 +339,14 @@ module rsc_ctrl_tb #(
     index = sq_tail;
     frame_q.push_back(f);
     expect_job(index, tag, status, ran, 1'b0, f);
-    post(OP_DECODE, slot, 8, 2'b11, tag, OUT_BASE + 64'(index * 4096), 64'h0);
+    post(OP_DECODE, slot, 8, 2'b11, tag, out_buffer(index), 64'h0);
   endtask
 
   task automatic encode_job(int unsigned slot, logic [31:0] tag, status_e status, bit ran);
     int unsigned index;
     index = sq_tail;
     expect_job(index, tag, status, ran, 1'b1, '0);
-    post(OP_ENCODE, slot, 0, 2'b00, tag, 64'h0, IN_BASE + 64'(index * 4096));
+    post(OP_ENCODE, slot, 0, 2'b00, tag, 64'h0, in_buffer(index));
   endtask
 
   function automatic void check_completion(int unsigned entry);
@@ -450,8 +354,8 @@ module rsc_ctrl_tb #(
     logic [63:0] word1;
     completion_t c;
     expect_t e;
-    word0 = u_mem.peek(CQ_BASE + 64'(entry * 16));
-    word1 = u_mem.peek(CQ_BASE + 64'(entry * 16 + 8));
+    word0 = bus.mem.peek(CQ_BASE + 64'(entry * 16));
+    word1 = bus.mem.peek(CQ_BASE + 64'(entry * 16 + 8));
     c = {word1, word0};
     if (expected.size() == 0) begin
       $display("FAIL %s: completion for index %0d without a posted job", test_name, c.sq_index);
@@ -528,6 +432,18 @@ module rsc_ctrl_tb #(
     end
   endtask
 
+  // Post a descriptor that fails a check, then check its completion and log entry
+  task automatic bad_descriptor(string what, logic [7:0] code, logic [7:0] opcode,
+                                int unsigned slot, int unsigned max_iter, logic [31:0] tag,
+                                logic [63:0] out_addr = OUT_BASE, logic [63:0] in_addr = 64'h0);
+    int unsigned index;
+    index = sq_tail;
+    expect_job(index, tag, ST_DESC_ERR, 1'b0, opcode == OP_ENCODE, '0);
+    post(opcode, slot, max_iter, 2'b00, tag, out_addr, in_addr);
+    wait_done();
+    check_err(what, ERR_SRC_DESC, code, index, tag, SQ_BASE + 64'(index * 32));
+  endtask
+
   task automatic check_no_err(string what);
     if (err_log.size() != 0) begin
       $display("FAIL %s: %0d unexpected error log entries after %s (first source %0d code %h)",
@@ -536,6 +452,13 @@ module rsc_ctrl_tb #(
       err_log.delete();
     end
   endtask
+
+  function automatic void fail_if(bit failed, string what);
+    if (failed) begin
+      $display("FAIL %s: %s", test_name, what);
+      errors++;
+    end
+  endfunction
 
   // Bus and ordering monitors
 
@@ -555,11 +478,11 @@ module rsc_ctrl_tb #(
       cpl_failed_last = 1'b0;
     end else begin
       // Data writes outstanding on the bus
-      if (awvalid && awready && awid == ID_DMA_WR) dma_outstanding++;
-      if (bvalid && bready && bid == ID_DMA_WR) dma_outstanding--;
+      if (bus.awvalid && bus.awready && bus.awid == ID_DMA_WR) dma_outstanding++;
+      if (bus.bvalid && bus.bready && bus.bid == ID_DMA_WR) dma_outstanding--;
 
       // A completion write never passes a data write of its job
-      if (awvalid && awready && awid == ID_CPL_WR && dma_outstanding != 0) begin
+      if (bus.awvalid && bus.awready && bus.awid == ID_CPL_WR && dma_outstanding != 0) begin
         $display("FAIL %s: completion write with %0d data writes outstanding", test_name,
                  dma_outstanding);
         errors++;
@@ -568,17 +491,16 @@ module rsc_ctrl_tb #(
       // A failed completion write is retried at the same entry before anything else
       if (cpl_wr.req_valid && cpl_wr.req_ready) begin
         cpl_requests++;
-        if (cpl_failed_last && cpl_wr.req_addr != cpl_addr_last) begin
-          $display("FAIL %s: completion write to %h before the failed entry %h", test_name,
-                   cpl_wr.req_addr, cpl_addr_last);
-          errors++;
-        end
+        fail_if(cpl_failed_last && cpl_wr.req_addr != cpl_addr_last,
+                $sformatf("completion write to %h before the failed entry %h",
+                          cpl_wr.req_addr, cpl_addr_last));
         cpl_addr_last = cpl_wr.req_addr;
       end
       if (cpl_wr.rsp_valid) cpl_failed_last = cpl_wr.rsp_err;
 
       // Error responses and aborts start the recovery clock
-      if ((rvalid && rready && rresp != 2'b00) || (bvalid && bready && bresp != 2'b00)) begin
+      if ((bus.rvalid && bus.rready && bus.rresp != 2'b00) ||
+          (bus.bvalid && bus.bready && bus.bresp != 2'b00)) begin
         if (bus_err_cycle == 0) bus_err_cycle = cycle;
       end
       if (ctl.abort_req) abort_cycle = cycle;
@@ -634,16 +556,12 @@ module rsc_ctrl_tb #(
       // No start pulse before the derivation of its own job is complete
       if (dec_job.start || enc_job.start) begin
         start_cycle = cycle;
-        if (cycle < last_beat_cycle + DISPATCH_CLOCKS) begin
-          $display("FAIL %s: start %0d clocks after the last descriptor beat, at least %0d",
-                   test_name, cycle - last_beat_cycle, DISPATCH_CLOCKS);
-          errors++;
-        end
-        if (enc_job.start && cycle != last_beat_cycle + DISPATCH_CLOCKS) begin
-          $display("FAIL %s: ENCODE start %0d clocks after the last descriptor beat, expected %0d",
-                   test_name, cycle - last_beat_cycle, DISPATCH_CLOCKS);
-          errors++;
-        end
+        fail_if(cycle < last_beat_cycle + DISPATCH_CLOCKS,
+                $sformatf("start %0d clocks after the last descriptor beat, at least %0d",
+                          cycle - last_beat_cycle, DISPATCH_CLOCKS));
+        fail_if(enc_job.start && cycle != last_beat_cycle + DISPATCH_CLOCKS,
+                $sformatf("ENCODE start %0d clocks after the last descriptor beat, expected %0d",
+                          cycle - last_beat_cycle, DISPATCH_CLOCKS));
       end
 
       // Matrix at the start pulse against the independent derivation
@@ -657,11 +575,10 @@ module rsc_ctrl_tb #(
         end else begin
           e = crc_expect.pop_front();
           crc_checked++;
-          if (e.encoder != enc_job.start) begin
-            $display("FAIL %s: start pulse to the %s, expected the %s", test_name,
-                     enc_job.start ? "encoder" : "decoder", e.encoder ? "encoder" : "decoder");
-            errors++;
-          end
+          fail_if(e.encoder != enc_job.start,
+                  $sformatf("start pulse to the %s, expected the %s",
+                            enc_job.start ? "encoder" : "decoder",
+                            e.encoder ? "encoder" : "decoder"));
           if (got != reference_cols(e.crc_len, e.poly)) begin
             for (int k = CRC_COLS - 1; k >= 0; k--) begin
               if (got[k] != reference_cols(e.crc_len, e.poly) [k]) begin
@@ -698,6 +615,19 @@ module rsc_ctrl_tb #(
     end
   endtask
 
+  // Run a job whose burst at addr takes an error response, and check the recovery bound
+  task automatic data_error_job(string what, bit encoder, int unsigned slot, logic [31:0] tag,
+                                logic [63:0] addr, logic [1:0] resp,
+                                int unsigned limit = WAIT_CYCLES);
+    bus.mem.inject_error(!encoder, addr, addr + 127, resp, 1);
+    if (encoder) encode_job(slot, tag, ST_BUS_ERR, 1'b1);
+    else decode_job(slot, tag, ST_BUS_ERR, 1'b1);
+    bus_err_cycle = 0;
+    wait_done(limit);
+    check_bound(what, bus_err_cycle);
+    bus.mem.clear_errors();
+  endtask
+
   // Tests
 
   task automatic test_basic();
@@ -731,49 +661,28 @@ module rsc_ctrl_tb #(
     for (int unsigned i = 0; i < 4; i++) begin
       logic [7:0] op;
       op = (i == 0) ? 8'h00 : (i == 1) ? 8'h03 : (i == 2) ? 8'h81 : 8'hff;
-      index = sq_tail;
-      expect_job(index, 32'h0de50000 + i, ST_DESC_ERR, 1'b0, 1'b0, '0);
-      post(op, 0, 8, 2'b00, 32'h0de50000 + i, OUT_BASE, 64'h0);
-      wait_done();
-      check_err("opcode", ERR_SRC_DESC, DESC_OPCODE, index, 32'h0de50000 + i,
-                SQ_BASE + 64'(index * 32));
+      bad_descriptor("opcode", DESC_OPCODE, op, 0, 8, 32'h0de50000 + i);
     end
 
     // Slot not committed
     slot_committed_q[2] <= 1'b0;
-    index = sq_tail;
-    expect_job(index, 32'h5107, ST_DESC_ERR, 1'b0, 1'b0, '0);
-    post(OP_DECODE, 2, 8, 2'b00, 32'h5107, OUT_BASE, 64'h0);
-    wait_done();
-    check_err("uncommitted slot", ERR_SRC_DESC, DESC_SLOT, index, 32'h5107,
-              SQ_BASE + 64'(index * 32));
+    bad_descriptor("uncommitted slot", DESC_SLOT, OP_DECODE, 2, 8, 32'h5107);
     slot_committed_q[2] <= 1'b1;
 
     // Slot invalid
     der = slot_der_q[3];
     der.valid = 1'b0;
     slot_der_q[3] <= der;
-    index = sq_tail;
-    encode_job(3, 32'h5108, ST_DESC_ERR, 1'b0);
-    wait_done();
-    check_err("invalid slot", ERR_SRC_DESC, DESC_SLOT, index, 32'h5108, SQ_BASE + 64'(index * 32));
+    bad_descriptor("invalid slot", DESC_SLOT, OP_ENCODE, 3, 0, 32'h5108, 64'h0, in_buffer(sq_tail));
     der.valid = 1'b1;
 
     // S does not divide N, for DECODE and ENCODE
     der.s_divides_n = 1'b0;
     slot_der_q[3] <= der;
     @(posedge clk);
-    index = sq_tail;
-    expect_job(index, 32'h5d1, ST_DESC_ERR, 1'b0, 1'b0, '0);
-    post(OP_DECODE, 3, 8, 2'b00, 32'h5d1, OUT_BASE, 64'h0);
-    wait_done();
-    check_err("S divides N", ERR_SRC_DESC, DESC_S_DIVIDES_N, index, 32'h5d1,
-              SQ_BASE + 64'(index * 32));
-    index = sq_tail;
-    encode_job(3, 32'h5d2, ST_DESC_ERR, 1'b0);
-    wait_done();
-    check_err("S divides N encode", ERR_SRC_DESC, DESC_S_DIVIDES_N, index, 32'h5d2,
-              SQ_BASE + 64'(index * 32));
+    bad_descriptor("S divides N", DESC_S_DIVIDES_N, OP_DECODE, 3, 8, 32'h5d1);
+    bad_descriptor("S divides N encode", DESC_S_DIVIDES_N, OP_ENCODE, 3, 0, 32'h5d2, 64'h0,
+                   in_buffer(sq_tail));
     der.s_divides_n = 1'b1;
     slot_der_q[3] <= der;
 
@@ -781,12 +690,7 @@ module rsc_ctrl_tb #(
     for (int unsigned i = 0; i < 3; i++) begin
       int unsigned limit;
       limit = (i == 0) ? 0 : (i == 1) ? 17 : 31;
-      index = sq_tail;
-      expect_job(index, 32'h17e0 + i, ST_DESC_ERR, 1'b0, 1'b0, '0);
-      post(OP_DECODE, 1, limit, 2'b00, 32'h17e0 + i, OUT_BASE, 64'h0);
-      wait_done();
-      check_err("max_iter", ERR_SRC_DESC, DESC_MAX_ITER, index, 32'h17e0 + i,
-                SQ_BASE + 64'(index * 32));
+      bad_descriptor("max_iter", DESC_MAX_ITER, OP_DECODE, 1, limit, 32'h17e0 + i);
     end
     for (int unsigned i = 0; i < 2; i++) begin
       frame_rec_t  f;
@@ -798,56 +702,33 @@ module rsc_ctrl_tb #(
       expect_job(index, 32'h17f0 + i, ST_OK, 1'b1, 1'b0, f);
       post(OP_DECODE, 1, limit, 2'b01, 32'h17f0 + i, OUT_BASE, 64'h0);
       wait_done();
-      if (u_dec.start_max_iter != ITER_W'(limit)) begin
-        $display("FAIL %s: max_iter %0d dispatched as %0d", test_name, limit, u_dec.start_max_iter);
-        errors++;
-      end
+      fail_if(u_dec.start_max_iter != ITER_W'(limit),
+              $sformatf("max_iter %0d dispatched as %0d", limit, u_dec.start_max_iter));
     end
     encode_job(1, 32'h17f8, ST_OK, 1'b1);
     wait_done();
 
     // Invalid trellis tables
     cfg.trellis_outer.valid <= 1'b0;
-    index = sq_tail;
-    encode_job(0, 32'h7e11, ST_DESC_ERR, 1'b0);
-    wait_done();
-    check_err("outer trellis", ERR_SRC_DESC, DESC_OUTER_TRELLIS, index, 32'h7e11,
-              SQ_BASE + 64'(index * 32));
+    bad_descriptor("outer trellis", DESC_OUTER_TRELLIS, OP_ENCODE, 0, 0, 32'h7e11, 64'h0,
+                   in_buffer(sq_tail));
     cfg.trellis_outer.valid <= 1'b1;
     cfg.trellis_inner.valid <= 1'b0;
-    index = sq_tail;
-    expect_job(index, 32'h7e12, ST_DESC_ERR, 1'b0, 1'b0, '0);
-    post(OP_DECODE, 0, 8, 2'b00, 32'h7e12, OUT_BASE, 64'h0);
-    wait_done();
-    check_err("inner trellis", ERR_SRC_DESC, DESC_INNER_TRELLIS, index, 32'h7e12,
-              SQ_BASE + 64'(index * 32));
+    bad_descriptor("inner trellis", DESC_INNER_TRELLIS, OP_DECODE, 0, 8, 32'h7e12);
     cfg.trellis_inner.valid <= 1'b1;
 
     // Unaligned addresses, both words are checked
     for (int unsigned i = 0; i < 3; i++) begin
       logic [63:0] offset;
       offset = 64'((i == 0) ? 1 : (i == 1) ? 2 : 4);
-      index  = sq_tail;
-      expect_job(index, 32'hA100 + i, ST_DESC_ERR, 1'b0, 1'b0, '0);
-      post(OP_DECODE, 0, 8, 2'b00, 32'hA100 + i, OUT_BASE + offset, 64'h0);
-      wait_done();
-      check_err("out_addr", ERR_SRC_DESC, DESC_ALIGNMENT, index, 32'hA100 + i,
-                SQ_BASE + 64'(index * 32));
-      index = sq_tail;
-      expect_job(index, 32'hA200 + i, ST_DESC_ERR, 1'b0, 1'b1, '0);
-      post(OP_ENCODE, 0, 0, 2'b00, 32'hA200 + i, 64'h0, IN_BASE + offset);
-      wait_done();
-      check_err("in_addr", ERR_SRC_DESC, DESC_ALIGNMENT, index, 32'hA200 + i,
-                SQ_BASE + 64'(index * 32));
+      bad_descriptor("out_addr", DESC_ALIGNMENT, OP_DECODE, 0, 8, 32'hA100 + i, OUT_BASE + offset);
+      bad_descriptor("in_addr", DESC_ALIGNMENT, OP_ENCODE, 0, 0, 32'hA200 + i, 64'h0,
+                     IN_BASE + offset);
     end
 
     // The first failing check in log order is reported
     cfg.trellis_inner.valid <= 1'b0;
-    index = sq_tail;
-    expect_job(index, 32'hF1, ST_DESC_ERR, 1'b0, 1'b0, '0);
-    post(OP_DECODE, 0, 0, 2'b00, 32'hF1, OUT_BASE + 1, 64'h0);
-    wait_done();
-    check_err("first check", ERR_SRC_DESC, DESC_MAX_ITER, index, 32'hF1, SQ_BASE + 64'(index * 32));
+    bad_descriptor("first check", DESC_MAX_ITER, OP_DECODE, 0, 0, 32'hF1, OUT_BASE + 1);
     cfg.trellis_inner.valid <= 1'b1;
 
     // Frame slot and generation mismatch release the frame, the next frame decodes
@@ -855,23 +736,11 @@ module rsc_ctrl_tb #(
       frame_rec_t f;
       f = make_frame(2, generation[1], 0, 1'b0, 1'b0);
       frame_q.push_back(f);
-      index = sq_tail;
-      expect_job(index, 32'hF2A, ST_DESC_ERR, 1'b0, 1'b0, '0);
-      post(OP_DECODE, 1, 8, 2'b00, 32'hF2A, OUT_BASE, 64'h0);
-      wait_done();
-      check_err("frame slot", ERR_SRC_DESC, DESC_FRAME, index, 32'hF2A, SQ_BASE + 64'(index * 32));
+      bad_descriptor("frame slot", DESC_FRAME, OP_DECODE, 1, 8, 32'hF2A);
       f = make_frame(1, generation[1] + 1, 0, 1'b0, 1'b0);
       frame_q.push_back(f);
-      index = sq_tail;
-      expect_job(index, 32'hF2B, ST_DESC_ERR, 1'b0, 1'b0, '0);
-      post(OP_DECODE, 1, 8, 2'b00, 32'hF2B, OUT_BASE, 64'h0);
-      wait_done();
-      check_err("frame generation", ERR_SRC_DESC, DESC_FRAME, index, 32'hF2B,
-                SQ_BASE + 64'(index * 32));
-      if (frame_q.size() != 0) begin
-        $display("FAIL %s: mismatched frames not released", test_name);
-        errors++;
-      end
+      bad_descriptor("frame generation", DESC_FRAME, OP_DECODE, 1, 8, 32'hF2B);
+      fail_if(frame_q.size() != 0, "mismatched frames not released");
       decode_job(1, 32'hF2C, ST_OK, 1'b1);
       wait_done();
     end
@@ -887,16 +756,8 @@ module rsc_ctrl_tb #(
 
     // A DESC_ERR job touches no frame
     frame_q.push_back(make_frame(0, generation[0], 1, 1'b1, 1'b0));
-    index = sq_tail;
-    expect_job(index, 32'hF3, ST_DESC_ERR, 1'b0, 1'b0, '0);
-    post(8'h07, 0, 8, 2'b00, 32'hF3, OUT_BASE, 64'h0);
-    wait_done();
-    check_err("opcode with frame", ERR_SRC_DESC, DESC_OPCODE, index, 32'hF3,
-              SQ_BASE + 64'(index * 32));
-    if (frame_q.size() != 1) begin
-      $display("FAIL %s: DESC_ERR job consumed a frame", test_name);
-      errors++;
-    end
+    bad_descriptor("opcode with frame", DESC_OPCODE, 8'h07, 0, 8, 32'hF3);
+    fail_if(frame_q.size() != 1, "DESC_ERR job consumed a frame");
     index = sq_tail;
     expect_job(index, 32'hF4, ST_OK, 1'b1, 1'b0, frame_q[0]);
     post(OP_DECODE, 0, 8, 2'b00, 32'hF4, OUT_BASE, 64'h0);
@@ -906,7 +767,6 @@ module rsc_ctrl_tb #(
 
   // The slot copy is latched at the check, later commits do not reach the job
   task automatic test_slot_latch();
-    int unsigned index;
     slot_cfg_t original;
     slot_derived_t der;
     test_name = "slot_latch";
@@ -921,10 +781,8 @@ module rsc_ctrl_tb #(
     slot_der_q[1]   <= der;
     slot_cfg_q[1].k <= original.k + 1;
     repeat (50) @(posedge clk);
-    if (dec_job.slot_cfg != original || dec_job.slot_der.generation != generation[1]) begin
-      $display("FAIL %s: job fields changed after a commit", test_name);
-      errors++;
-    end
+    fail_if(dec_job.slot_cfg != original || dec_job.slot_der.generation != generation[1],
+            "job fields changed after a commit");
     wait_done();
     generation[1] = der.generation;
     slot_cfg_q[1] <= original;
@@ -932,12 +790,7 @@ module rsc_ctrl_tb #(
 
     // A commit between capture and check gives DESC_ERR and releases the frame
     frame_q.push_back(make_frame(1, generation[1] - 1, 0, 1'b0, 1'b0));
-    index = sq_tail;
-    expect_job(index, 32'h1a7d, ST_DESC_ERR, 1'b0, 1'b0, '0);
-    post(OP_DECODE, 1, 8, 2'b00, 32'h1a7d, OUT_BASE, 64'h0);
-    wait_done();
-    check_err("commit before check", ERR_SRC_DESC, DESC_FRAME, index, 32'h1a7d,
-              SQ_BASE + 64'(index * 32));
+    bad_descriptor("commit before check", DESC_FRAME, OP_DECODE, 1, 8, 32'h1a7d);
     decode_job(1, 32'h1a7e, ST_OK, 1'b1);
     wait_done();
     check_no_err("slot latch");
@@ -956,30 +809,20 @@ module rsc_ctrl_tb #(
       decode_job(j % NUM_SLOTS, 32'hCF00 + j, ST_OK, 1'b1);
     end
     repeat (8000) @(posedge clk);
-    if (expected.size() != 4) begin
-      $display("FAIL %s: %0d jobs pending with the ring full, expected 4", test_name,
-               expected.size());
-      errors++;
-    end
-    if (cfg.job_active || int'(ctl.sq_head) != (first + (1 << CQ_LOG2) - 1) % (1 << SQ_LOG2)) begin
-      $display("FAIL %s: fetch went on with the ring full (SQ_HEAD %0d)", test_name, ctl.sq_head);
-      errors++;
-    end
+    fail_if(expected.size() != 4,
+            $sformatf("%0d jobs pending with the ring full, expected 4", expected.size()));
+    fail_if(cfg.job_active || int'(ctl.sq_head) != (first + (1 << CQ_LOG2) - 1) % (1 << SQ_LOG2),
+            $sformatf("fetch went on with the ring full (SQ_HEAD %0d)", ctl.sq_head));
     writes_before = cpl_requests;
     repeat (500) @(posedge clk);
-    if (cpl_requests != writes_before) begin
-      $display("FAIL %s: completion written into a full ring", test_name);
-      errors++;
-    end
+    fail_if(cpl_requests != writes_before, "completion written into a full ring");
 
     // Free two entries, two more jobs complete
     cq_head = (cq_head + 2) % (1 << CQ_LOG2);
     repeat (3000) @(posedge clk);
-    if (expected.size() != 2) begin
-      $display("FAIL %s: %0d jobs pending after two entries were freed, expected 2", test_name,
-               expected.size());
-      errors++;
-    end
+    fail_if(expected.size() != 2,
+            $sformatf("%0d jobs pending after two entries were freed, expected 2",
+                      expected.size()));
 
     // Free the whole ring and reap as completions arrive
     cq_head   = int'(ctl.cq_tail);
@@ -1100,7 +943,7 @@ module rsc_ctrl_tb #(
     // Descriptor fetch, tag 0
     index = sq_tail;
     addr  = SQ_BASE + 64'(index * 32);
-    u_mem.inject_error(1'b0, addr, addr + 31, resp, 1);
+    bus.mem.inject_error(1'b0, addr, addr + 31, resp, 1);
     expect_job(index, 32'h0, ST_BUS_ERR, 1'b0, 1'b0, '0);
     post(OP_DECODE, 0, 8, 2'b00, 32'hBE01, OUT_BASE, 64'h0);
     bus_err_cycle = 0;
@@ -1108,7 +951,7 @@ module rsc_ctrl_tb #(
     check_bound({kind, " on a descriptor fetch"}, bus_err_cycle);
     check_err("descriptor fetch", ERR_SRC_BUS, {2'b00, XFER_DESC_READ, 2'b00, resp}, index, 32'h0,
               addr);
-    u_mem.clear_errors();
+    bus.mem.clear_errors();
     if (frame_q.size() != 0) begin
       $display("FAIL %s: descriptor fetch error consumed a frame", test_name);
       errors++;
@@ -1118,71 +961,53 @@ module rsc_ctrl_tb #(
     // Data read of an ENCODE job, second burst
     index = sq_tail;
     u_enc.bursts = 6;
-    addr = IN_BASE + 64'(index * 4096) + 64'(16 * 8);
-    u_mem.inject_error(1'b0, addr, addr + 127, resp, 1);
-    encode_job(1, 32'hBE02, ST_BUS_ERR, 1'b1);
-    bus_err_cycle = 0;
-    wait_done();
-    check_bound({kind, " on a data read"}, bus_err_cycle);
+    addr = in_buffer(index) + 64'(16 * 8);
+    data_error_job({kind, " on a data read"}, 1'b1, 1, 32'hBE02, addr, resp);
     check_err("data read", ERR_SRC_BUS, {2'b00, XFER_DATA_READ, 2'b00, resp}, index, 32'hBE02,
               addr);
-    u_mem.clear_errors();
     u_enc.bursts = 2;
 
     // Data write of a DECODE job, third burst
     index = sq_tail;
     u_dec.bursts = 8;
-    addr = OUT_BASE + 64'(index * 4096) + 64'(32 * 8);
-    u_mem.inject_error(1'b1, addr, addr + 127, resp, 1);
-    decode_job(2, 32'hBE03, ST_BUS_ERR, 1'b1);
-    bus_err_cycle = 0;
-    wait_done();
-    check_bound({kind, " on a data write"}, bus_err_cycle);
+    addr = out_buffer(index) + 64'(32 * 8);
+    data_error_job({kind, " on a data write"}, 1'b0, 2, 32'hBE03, addr, resp);
     check_err("data write", ERR_SRC_BUS, {2'b00, XFER_DATA_WRITE, 2'b00, resp}, index, 32'hBE03,
               addr);
-    u_mem.clear_errors();
     u_dec.bursts = 2;
 
     // A bus error wins over a later abort
     index = sq_tail;
     u_dec.bursts = 8;
-    addr = OUT_BASE + 64'(index * 4096);
-    u_mem.inject_error(1'b1, addr, addr + 127, resp, 1);
+    addr = out_buffer(index);
+    bus.mem.inject_error(1'b1, addr, addr + 127, resp, 1);
     decode_job(2, 32'hBE04, ST_BUS_ERR, 1'b1);
-    wait (bvalid && bresp != 2'b00);
+    wait (bus.bvalid && bus.bresp != 2'b00);
     @(posedge clk);
     abort(index);
     wait_done();
     check_err("data write then abort", ERR_SRC_BUS, {2'b00, XFER_DATA_WRITE, 2'b00, resp}, index,
               32'hBE04, addr);
-    u_mem.clear_errors();
+    bus.mem.clear_errors();
     u_dec.bursts = 2;
 
     // Completion write: log, halt, rewrite after clear, order kept
     index = sq_tail;
     addr = CQ_BASE + 64'(int'(ctl.cq_tail) * 16);
-    u_mem.inject_error(1'b1, addr, addr + 15, resp, 1);
+    bus.mem.inject_error(1'b1, addr, addr + 15, resp, 1);
     decode_job(3, 32'hBE05, ST_OK, 1'b1);
     decode_job(3, 32'hBE06, ST_OK, 1'b1);
     wait (ctl.halted);
     repeat (2) @(posedge clk);
     check_err("completion write", ERR_SRC_CPL_WRITE, 8'(ST_OK), index, 32'hBE05, addr);
     repeat (1000) @(posedge clk);
-    if (!ctl.halted || cfg.job_active !== 1'b1 || int'(ctl.sq_head) != (index + 1) % (1 << SQ_LOG2)) begin
-      $display("FAIL %s: rings moved while halted", test_name);
-      errors++;
-    end
-    if (expected.size() != 2) begin
-      $display("FAIL %s: completion recorded while halted", test_name);
-      errors++;
-    end
+    fail_if(!ctl.halted || cfg.job_active !== 1'b1 ||
+            int'(ctl.sq_head) != (index + 1) % (1 << SQ_LOG2), "rings moved while halted");
+    fail_if(expected.size() != 2, "completion recorded while halted");
     halt_clear();
     wait_done();
-    if (ctl.halted) begin
-      $display("FAIL %s: still halted after HALT_CLEAR", test_name);
-      errors++;
-    end
-    u_mem.clear_errors();
+    fail_if(ctl.halted, "still halted after HALT_CLEAR");
+    bus.mem.clear_errors();
 
     // HALT_CLEAR while not halted has no effect
     halt_clear();
@@ -1200,34 +1025,29 @@ module rsc_ctrl_tb #(
     $display("[%0d] %s: late SLVERR on a completion write, next job DESC_ERR", cycle, test_name);
     index = sq_tail;
     addr  = CQ_BASE + 64'(int'(ctl.cq_tail) * 16);
-    u_mem.inject_error(1'b1, addr, addr + 15, RESP_SLVERR, 1);
+    bus.mem.inject_error(1'b1, addr, addr + 15, RESP_SLVERR, 1);
     decode_job(1, 32'h5107, ST_OK, 1'b1);
     expect_job(sq_tail, 32'h5108, ST_DESC_ERR, 1'b0, 1'b0, '0);
     post(8'h09, 1, 8, 2'b00, 32'h5108, OUT_BASE, 64'h0);
     wait (cpl_wr.req_valid);
-    u_mem.write_latency = 200;
+    bus.mem.write_latency = 200;
     wait (ctl.halted);
     repeat (2) @(posedge clk);
-    u_mem.write_latency = 40;
+    bus.mem.write_latency = 40;
     check_err("slow completion write", ERR_SRC_CPL_WRITE, 8'(ST_OK), index, 32'h5107, addr);
-    if (int'(ctl.sq_head) != (index + 1) % (1 << SQ_LOG2)) begin
-      $display("FAIL %s: next descriptor fetched before the completion was written", test_name);
-      errors++;
-    end
+    fail_if(int'(ctl.sq_head) != (index + 1) % (1 << SQ_LOG2),
+            "next descriptor fetched before the completion was written");
     repeat (300) @(posedge clk);
     halt_clear();
     wait (ctl.cpl_event);
     okay_cycle = cycle;
     wait_done();
-    if (fetch_cycle <= okay_cycle) begin
-      $display("FAIL %s: descriptor fetched at %0d, entry written at %0d", test_name, fetch_cycle,
-               okay_cycle);
-      errors++;
-    end
+    fail_if(fetch_cycle <= okay_cycle,
+            $sformatf("descriptor fetched at %0d, entry written at %0d", fetch_cycle, okay_cycle));
     index = (index + 1) % (1 << SQ_LOG2);
     check_err("next descriptor", ERR_SRC_DESC, DESC_OPCODE, index, 32'h5108,
               SQ_BASE + 64'(index * 32));
-    u_mem.clear_errors();
+    bus.mem.clear_errors();
     check_no_err("slow completion write");
   endtask
 
@@ -1298,27 +1118,17 @@ module rsc_ctrl_tb #(
     u_dec.duration = 20000;
     u_dec.bursts = 4;
     index = sq_tail;
-    addr = OUT_BASE + 64'(index * 4096) + 64'(48 * 8);
-    u_mem.inject_error(1'b1, addr, addr + 127, RESP_SLVERR, 1);
-    decode_job(0, 32'hB2, ST_BUS_ERR, 1'b1);
-    bus_err_cycle = 0;
-    wait_done(40000);
-    check_bound("data write error after a long job", bus_err_cycle);
+    addr = out_buffer(index) + 64'(48 * 8);
+    data_error_job("data write error after a long job", 1'b0, 0, 32'hB2, addr, RESP_SLVERR, 40000);
     void'(err_log.pop_front());
-    u_mem.clear_errors();
 
     // Data read error with the full read window busy
     u_enc.duration = 20;
     u_enc.bursts = 12;
     index = sq_tail;
-    addr = IN_BASE + 64'(index * 4096) + 64'(16 * 8);
-    u_mem.inject_error(1'b0, addr, addr + 127, RESP_DECERR, 1);
-    encode_job(0, 32'hB3, ST_BUS_ERR, 1'b1);
-    bus_err_cycle = 0;
-    wait_done();
-    check_bound("data read error", bus_err_cycle);
+    addr = in_buffer(index) + 64'(16 * 8);
+    data_error_job("data read error", 1'b1, 0, 32'hB3, addr, RESP_DECERR);
     void'(err_log.pop_front());
-    u_mem.clear_errors();
     u_enc.bursts = 2;
 
     // Parity at the end of a long job
@@ -1381,8 +1191,8 @@ module rsc_ctrl_tb #(
     u_enc.bursts = 1;
 
     foreach (latencies[l]) begin
-      u_mem.read_latency  = latencies[l];
-      u_mem.write_latency = latencies[l];
+      bus.mem.read_latency  = latencies[l];
+      bus.mem.write_latency = latencies[l];
       $display("[%0d] %s: memory latency %0d, back-to-back jobs alternating lengths", cycle,
                test_name, latencies[l]);
       for (int unsigned j = 0; j < 16; j++) begin
@@ -1433,10 +1243,7 @@ module rsc_ctrl_tb #(
       post(OP_DECODE, 0, 8, 2'b11, 32'hCF00_0000 + 32'(l << 8), OUT_BASE, 64'h0);
       abort_after_check(index, 1);
       wait_done();
-      if (frame_q.size() != 1) begin
-        $display("FAIL %s: DECODE aborted before dispatch did not leave its frame", test_name);
-        errors++;
-      end
+      fail_if(frame_q.size() != 1, "DECODE aborted before dispatch did not leave its frame");
       expect_crc(0, 1'b0);
       index = sq_tail;
       expect_job(index, 32'hCF00_0001 + 32'(l << 8), ST_OK, 1'b1, 1'b0, kept);
@@ -1461,10 +1268,8 @@ module rsc_ctrl_tb #(
       post(OP_DECODE, 3, 8, 2'b00, 32'hCF00_0003 + 32'(l << 8), OUT_BASE, 64'h0);
       wait_last_beat();
       wait (cpl_wr.req_valid && cpl_wr.req_ready);
-      if (cycle >= last_beat_cycle + DISPATCH_CLOCKS) begin
-        $display("FAIL %s: frame DESC_ERR waited for the derivation", test_name);
-        errors++;
-      end
+      fail_if(cycle >= last_beat_cycle + DISPATCH_CLOCKS,
+              "frame DESC_ERR waited for the derivation");
       expect_crc(1, 1'b1);
       encode_job(1, 32'hCF00_0004 + 32'(l << 8), ST_OK, 1'b1);
       wait_done();
@@ -1472,14 +1277,12 @@ module rsc_ctrl_tb #(
                 32'hCF00_0003 + 32'(l << 8), SQ_BASE + 64'(index * 32));
     end
 
-    if (crc_expect.size() != 0) begin
-      $display("FAIL %s: %0d expected start pulses never came", test_name, crc_expect.size());
-      errors++;
-    end
+    fail_if(crc_expect.size() != 0,
+            $sformatf("%0d expected start pulses never came", crc_expect.size()));
     $display("[%0d] %s: %0d matrices checked at their start pulses", cycle, test_name, crc_checked);
     crc_watch = 1'b0;
-    u_mem.read_latency = 40;
-    u_mem.write_latency = 40;
+    bus.mem.read_latency = 40;
+    bus.mem.write_latency = 40;
     check_no_err("CRC derivation");
   endtask
 
@@ -1513,11 +1316,9 @@ module rsc_ctrl_tb #(
     @(posedge clk);
     frame_q.push_back(first);
     ctl.abort_req <= 1'b0;
-    if (awvalid || arvalid || wvalid || bready || rready || ctl.sq_head != '0 ||
-        ctl.cq_tail != '0 || cfg.job_active) begin
-      $display("FAIL %s: not idle in the first cycle after reset", test_name);
-      errors++;
-    end
+    fail_if(bus.awvalid || bus.arvalid || bus.wvalid || bus.bready || bus.rready ||
+            ctl.sq_head != '0 || ctl.cq_tail != '0 || cfg.job_active,
+            "not idle in the first cycle after reset");
     for (int unsigned j = 0; j < 5; j++) decode_job(j % NUM_SLOTS, 32'h4e60 + j, ST_OK, 1'b1);
     wait_done();
     check_no_err("reset");
@@ -1531,22 +1332,6 @@ module rsc_ctrl_tb #(
       errors++;
     end
   end
-
-  // A test runs when the list is "all" or names it
-  function automatic bit selected(string list, string name);
-    string item;
-    if (list == "all") return 1'b1;
-    item = "";
-    for (int i = 0; i <= list.len(); i++) begin
-      if (i == list.len() || list[i] == ",") begin
-        if (item == name) return 1'b1;
-        item = "";
-      end else begin
-        item = {item, string'(list[i])};
-      end
-    end
-    return 1'b0;
-  endfunction
 
   // Test sequence
 
@@ -1621,11 +1406,8 @@ module rsc_ctrl_tb #(
 
     // Every posted job has its completion
     test_name = only;
-    if (expected.size() != 0) begin
-      $display("FAIL %s: %0d completions never arrived", test_name, expected.size());
-      errors++;
-    end
-    errors += u_mem.errors + u_dec.errors + u_enc.errors;
+    fail_if(expected.size() != 0, $sformatf("%0d completions never arrived", expected.size()));
+    errors += bus.mem.errors + u_dec.errors + u_enc.errors;
     if (errors == 0) begin
       $display("PASS control path %s, %0d jobs, worst recovery %0d cycles", only, posted,
                bound_worst);
