@@ -6,6 +6,7 @@ module tb_regfile #(
 
   import rsc_pkg::*;
   import rsc_regfile_ref_pkg::*;
+  import rsc_tb_util_pkg::selected;
 
   localparam longint unsigned DEFAULT_MAX_CYCLES = 4_000_000;
   localparam int unsigned COMMIT_LIMIT = 1500;
@@ -289,6 +290,10 @@ module tb_regfile #(
     job_if.err_tag = '0;
     job_if.err_addr = '0;
     rx_if.sync_state = SYNC_SEARCH;
+    clear_rx_events();
+  endtask
+
+  function automatic void clear_rx_events();
     rx_if.ev_frame = 1'b0;
     rx_if.ev_flywheel = 1'b0;
     rx_if.ev_slip = 1'b0;
@@ -296,7 +301,7 @@ module tb_regfile #(
     rx_if.ev_inverted = 1'b0;
     rx_if.ev_deskew = 1'b0;
     rx_if.ev_overflow = 1'b0;
-  endtask
+  endfunction
 
   task automatic apply_reset(int unsigned length = 4);
     rst_n <= 1'b0;
@@ -1253,8 +1258,8 @@ module tb_regfile #(
         REG_STAT_FRAMES + 12'(4 * (index - NUM_STATUS));
   endfunction
 
-  task automatic completion(status_e status, int iterations);
-    @(negedge clk);
+  // Hold one event for a clock, starting at a falling edge
+  task automatic hold_completion(status_e status, int iterations);
     job_if.cpl_event  = 1'b1;
     job_if.cpl_status = status;
     job_if.cpl_iters  = ITER_W'(iterations);
@@ -1262,8 +1267,7 @@ module tb_regfile #(
     job_if.cpl_event = 1'b0;
   endtask
 
-  task automatic rx_event(int which);
-    @(negedge clk);
+  task automatic hold_rx_event(int which);
     case (which)
       0: rx_if.ev_frame = 1'b1;
       1: rx_if.ev_flywheel = 1'b1;
@@ -1274,17 +1278,10 @@ module tb_regfile #(
       default: rx_if.ev_deskew = 1'b1;
     endcase
     @(negedge clk);
-    rx_if.ev_frame = 1'b0;
-    rx_if.ev_flywheel = 1'b0;
-    rx_if.ev_slip = 1'b0;
-    rx_if.ev_loss = 1'b0;
-    rx_if.ev_inverted = 1'b0;
-    rx_if.ev_overflow = 1'b0;
-    rx_if.ev_deskew = 1'b0;
+    clear_rx_events();
   endtask
 
-  task automatic error_report(logic [3:0] source, int number);
-    @(negedge clk);
+  task automatic hold_error(logic [3:0] source, int number);
     job_if.err_valid = 1'b1;
     job_if.err_source = source;
     job_if.err_code = 8'(number);
@@ -1293,6 +1290,21 @@ module tb_regfile #(
     job_if.err_addr = 64'h1_0000_0000 + 64'(number * 8);
     @(negedge clk);
     job_if.err_valid = 1'b0;
+  endtask
+
+  task automatic completion(status_e status, int iterations);
+    @(negedge clk);
+    hold_completion(status, iterations);
+  endtask
+
+  task automatic rx_event(int which);
+    @(negedge clk);
+    hold_rx_event(which);
+  endtask
+
+  task automatic error_report(logic [3:0] source, int number);
+    @(negedge clk);
+    hold_error(source, number);
   endtask
 
   task automatic expect_head(int number, string what);
@@ -1578,14 +1590,7 @@ module tb_regfile #(
 
   task automatic error_entry_at(int number, longint unsigned edge_number);
     wait_negedge(edge_number, "error entry");
-    job_if.err_valid = 1'b1;
-    job_if.err_source = 4'(ERR_SRC_PARITY);
-    job_if.err_code = 8'(number);
-    job_if.err_sq_index = 16'(100 + number);
-    job_if.err_tag = 32'hA000_0000 + 32'(number);
-    job_if.err_addr = 64'h1_0000_0000 + 64'(number * 8);
-    @(negedge clk);
-    job_if.err_valid = 1'b0;
+    hold_error(4'(ERR_SRC_PARITY), number);
   endtask
 
   // Drive one event of a kind, sampled at the given edge
@@ -1593,17 +1598,11 @@ module tb_regfile #(
     case (kind)
       MEET_FRAMES: begin
         wait_negedge(edge_number, "frame event");
-        rx_if.ev_frame = 1'b1;
-        @(negedge clk);
-        rx_if.ev_frame = 1'b0;
+        hold_rx_event(0);
       end
       MEET_ITERATIONS, MEET_IRQ: begin
         wait_negedge(edge_number, "completion event");
-        job_if.cpl_event  = 1'b1;
-        job_if.cpl_status = ST_OK;
-        job_if.cpl_iters  = ITER_W'(5);
-        @(negedge clk);
-        job_if.cpl_event = 1'b0;
+        hold_completion(ST_OK, 5);
       end
       MEET_ERR_LEVEL: error_entry_at(2, edge_number);
       MEET_ERR_FULL: error_entry_at(5, edge_number);
@@ -1921,6 +1920,12 @@ module tb_regfile #(
             which, hits[which][0], hits[which][1]));
   endtask
 
+  // Drive HALTED or the job in flight to its level before or after the change
+  function automatic void set_level(bit halt, bit changed);
+    if (halt) job_if.halted = changed;
+    else cfg_if.job_active = !changed;
+  endfunction
+
   // Raise HALTED or drop the job in flight at one edge, and meet it with the write that depends on it
   task automatic meet_level(bit halt, string label);
     logic [31:0] data;
@@ -1933,15 +1938,13 @@ module tb_regfile #(
     visible_offset = 0;
     seen = 1'b0;
     for (int d = 0; d <= MEET_SEARCH && !seen; d++) begin
-      if (halt) job_if.halted = 1'b0;
-      else cfg_if.job_active = 1'b1;
+      set_level(halt, 1'b0);
       tick(4);
       change_edge = cycle + 2 * MEET_LEAD;
       fork
         begin
           wait_negedge(change_edge, label);
-          if (halt) job_if.halted = 1'b1;
-          else cfg_if.job_active = 1'b0;
+          set_level(halt, 1'b1);
         end
         apb_at(1'b0, REG_STATUS, 32'h0, change_edge + longint'(d), data, slverr);
       join
@@ -1956,8 +1959,7 @@ module tb_regfile #(
     // HALT_CLEAR acts on the state of its access cycle, and a refused write is decided in its setup cycle
     for (int offset = 0; offset <= 1; offset++) begin
       bit early;
-      if (halt) job_if.halted = 1'b0;
-      else cfg_if.job_active = 1'b1;
+      set_level(halt, 1'b0);
       tick(4);
       pulses = halt_clear_pulses;
       change_edge = cycle + 2 * MEET_LEAD;
@@ -1965,8 +1967,7 @@ module tb_regfile #(
       fork
         begin
           wait_negedge(change_edge, label);
-          if (halt) job_if.halted = 1'b1;
-          else cfg_if.job_active = 1'b0;
+          set_level(halt, 1'b1);
         end
         if (halt) apb_at(1'b1, REG_HALT_CLEAR, 32'h1, change_edge + visible_offset + longint'(offset) - 1, data, slverr);
         else apb_at(1'b1, REG_CQ_BASE_LO, 32'(offset + 1) << 4, change_edge + visible_offset + longint'(offset),
@@ -2050,32 +2051,32 @@ module tb_regfile #(
     rst_n = 1'b0;
     apply_reset();
 
-    if (test_name == "access" || test_name == "all") test_access();
-    if (test_name == "slot" || test_name == "all") begin
+    if (selected(test_name, "access")) test_access();
+    if (selected(test_name, "slot")) begin
       apply_reset();
       test_slot();
     end
-    if (test_name == "trellis" || test_name == "all") begin
+    if (selected(test_name, "trellis")) begin
       apply_reset();
       test_trellis();
     end
-    if (test_name == "trellis_classes" || test_name == "all") begin
+    if (selected(test_name, "trellis_classes")) begin
       apply_reset();
       test_trellis_classes();
     end
-    if (test_name == "irq" || test_name == "all") begin
+    if (selected(test_name, "irq")) begin
       apply_reset();
       test_irq();
     end
-    if (test_name == "stats" || test_name == "all") begin
+    if (selected(test_name, "stats")) begin
       apply_reset();
       test_stats();
     end
-    if (test_name == "concurrent" || test_name == "all") begin
+    if (selected(test_name, "concurrent")) begin
       apply_reset();
       test_concurrent();
     end
-    if (test_name == "reset" || test_name == "all") begin
+    if (selected(test_name, "reset")) begin
       apply_reset();
       test_reset();
     end
