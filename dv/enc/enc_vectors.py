@@ -87,6 +87,11 @@ def k_range(rng, crc_len, low=64, high=300):
     return int(rng.integers(max(low, crc_len + 1), high + 1))
 
 
+def rotated_codes(index):
+    """Outer and inner code of the job at an index, both lists taken in turn."""
+    return OUTER_CODES[index % len(OUTER_CODES)], INNER_CODES[index % len(INNER_CODES)]
+
+
 def case_rates(rng, engines):
     """Every rate with every CRC length, the codes rotating, small blocks."""
     jobs = []
@@ -95,8 +100,7 @@ def case_rates(rng, engines):
         for crc_name in CRC_NAMES:
             crc_len = qpp.CRC_LENGTHS[crc_name]
             k = k_range(rng, crc_len)
-            job = Job(k, rate, crc_name, OUTER_CODES[index % len(OUTER_CODES)],
-                      INNER_CODES[index % len(INNER_CODES)], rng, engines)
+            job = Job(k, rate, crc_name, *rotated_codes(index), rng, engines)
             job.place(index, rng, near_page_end=(index % 3 == 1))
             job.gap = 0 if index % 4 == 2 else int(rng.integers(1, 30))
             jobs.append(job)
@@ -104,8 +108,7 @@ def case_rates(rng, engines):
 
     # Block edges: the smallest K, data ending on a word boundary, one data bit past it
     for k, crc_name in ((64, "none"), (64, "32"), (64 + 16, "16"), (65 + 24, "24"), (128 + 32, "32")):
-        job = Job(k, RATE_NAMES[index % 4], crc_name, OUTER_CODES[index % len(OUTER_CODES)],
-                  INNER_CODES[index % len(INNER_CODES)], rng, engines)
+        job = Job(k, RATE_NAMES[index % 4], crc_name, *rotated_codes(index), rng, engines)
         job.place(index, rng, near_page_end=(index % 2 == 0))
         job.gap = int(rng.integers(0, 3))
         jobs.append(job)
@@ -150,8 +153,7 @@ def case_errors(rng, engines):
 
     def add(k, rate, crc_name, event=EV_NONE, arg0=0, arg1=0, status=ST_OK):
         index = len(jobs)
-        job = Job(k, rate, crc_name, OUTER_CODES[index % len(OUTER_CODES)],
-                  INNER_CODES[index % len(INNER_CODES)], rng, engines)
+        job = Job(k, rate, crc_name, *rotated_codes(index), rng, engines)
         job.place(index, rng, near_page_end=(index % 2 == 1))
         job.event = event
         job.arg0 = arg0
