@@ -89,17 +89,24 @@ def _lanes(values, frames, engines):
     return values.reshape(frames * engines, -1)
 
 
+def _inner_inputs(schedule, chan, e_o2i, pos, first_half):
+    """Return the a-priori and channel inputs of an inner half at positions pos, one row per lane."""
+    frames = chan.shape[0]
+    engines = schedule.engines
+    if first_half:
+        a = np.zeros((frames, engines, pos.shape[1]), dtype=chan.dtype)
+    else:
+        a = e_o2i[:, schedule.pi[pos]]
+    return _lanes(a, frames, engines), _lanes(chan[:, pos], frames, engines)
+
+
 def inner_half(schedule, slot, inner, chan, e_o2i, first_half, fixed=True):
     """Return E_i2o and the hard output decisions z of one inner half."""
     frames = chan.shape[0]
     engines = schedule.engines
     pos = schedule.inner_pos
-    if first_half:
-        a = np.zeros((frames, engines, pos.shape[1]), dtype=chan.dtype)
-    else:
-        a = e_o2i[:, schedule.pi[pos]]
-    b = chan[:, pos]
-    result = run_windows(inner, "inner", slot.rule, slot.scale, _lanes(a, frames, engines), _lanes(b, frames, engines),
+    a, b = _inner_inputs(schedule, chan, e_o2i, pos, first_half)
+    result = run_windows(inner, "inner", slot.rule, slot.scale, a, b,
                          np.tile(schedule.inner_length, frames), np.tile(schedule.inner_known, frames),
                          np.tile(schedule.inner_last, frames), fixed)
     tt, kk = np.nonzero(schedule.inner_owned)
@@ -128,13 +135,8 @@ def start_windows(schedule, slot, inner, chan, e_o2i, starts, first_half, fixed)
     frames = chan.shape[0]
     engines = schedule.engines
     w = schedule.w
-    pos = schedule.start_pos
-    if first_half:
-        a = np.zeros((frames, engines, pos.shape[1]), dtype=chan.dtype)
-    else:
-        a = e_o2i[:, schedule.pi[pos]]
-    b = chan[:, pos]
-    result = run_windows(inner, "inner", slot.rule, slot.scale, _lanes(a, frames, engines), _lanes(b, frames, engines),
+    a, b = _inner_inputs(schedule, chan, e_o2i, schedule.start_pos, first_half)
+    result = run_windows(inner, "inner", slot.rule, slot.scale, a, b,
                          np.tile(schedule.start_length, frames), True, np.tile(schedule.start_last, frames), fixed,
                          np.asarray(starts).reshape(-1))
     assert result["delivered"][:, :w].all()
