@@ -11,7 +11,8 @@ Testbenches
 
 Every testbench is module-based SystemVerilog with tasks and bus-functional models, runs in Verilator with assertions
 on, and has a cycle watchdog that fails the test. Bound checker modules carry the handshake, FIFO and invariant
-assertions and are compiled into every test.
+assertions and are compiled into every test. Pieces that several unit testbenches share are in ``dv/common``: a clock
+with a watchdog, the AXI manager with its memory model, and the helpers that run a vector script and report the cases.
 
 =================  ==============================================================================================
 Testbench          What it covers
