@@ -148,6 +148,26 @@ Test                            What it checks
                                 match the model's decode of it. Otherwise the next DECODE may take that frame or the one
                                 after, and the log says which. An aborted stream frame ends with ``tuser``, and the next
                                 ENCODE matches the testbench encoder
+``top_rx_disable_hold``         ``CTRL.RX_ENABLE`` is cleared halfway through the second frame. No symbol is taken from
+                                the cycle after the access cycle on, the synchronizer stays in lock, the first frame
+                                decodes while the path is disabled and the job on the second frame waits for it. After
+                                the path is enabled again every frame decodes with offset 0 and no loss, slip or flywheel
+                                is counted
+``top_rx_slot_unusable``        With ``CTRL.RX_ENABLE`` set, the receive slot is left uncommitted, then committed not
+                                valid, then with ``S`` not dividing ``N``. Both ready signals stay low and nothing is
+                                captured. Once the slot is committed valid, frames are captured and DECODE jobs on it
+                                complete
+``top_irq_mask``                ``irq`` is low one edge and high two edges after the completion response of a job whose
+                                source is enabled, and never before it, while a disabled ``ERR`` stays set in
+                                ``IRQ_STATUS``. W1C writes and ``IRQ_ENABLE`` writes change ``irq`` at the same distance
+                                from their access cycle
+``top_sync_flywheel``           One missing marker is bridged by the flywheel, then three in a row declare loss. The
+                                completions carry the ``flywheel`` flag of each frame, the loss record completes
+                                SYNC_LOST after the frame before it, and ``STAT_FLYWHEEL``, ``STAT_LOSSES`` and the
+                                ``SYNC_LOSS`` interrupt follow the misses
+``top_status_priority``         An abort during the descriptor read of a descriptor that fails its checks gives DESC_ERR
+                                (the same abort of a good descriptor gives ABORTED), and an abort written after the error
+                                response to an ENCODE data read or a DECODE data write gives BUS_ERR
 ==============================  =========================================================================================
 
 Fault injection
@@ -311,7 +331,7 @@ receive settings written while receiving        Register access           ``regf
 two ``ABORT`` writes for one job                Concurrent requests       ``top_abort_twice``
 ``ABORT`` of a job not yet fetched              Concurrent requests       ``top_abort``, ``top_abort_twice``
 ``ABORT`` with no job in flight                 Concurrent requests       ``top_reg_reset``, ``ctrl_errors``
-``ABORT`` during a fetch that fails its checks  Descriptors and           ``ctrl_errors``
+``ABORT`` during a fetch that fails its checks  Descriptors and           ``ctrl_errors``, ``top_status_priority``
                                                 completions
 ``SQ_TAIL`` write during a descriptor fetch     Concurrent requests       ``top_sq_tail_fetch``
 ``CTRL.ENABLE`` cleared at a fetch              Concurrent requests       ``top_enable_fetch``

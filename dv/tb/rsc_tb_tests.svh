@@ -1279,6 +1279,7 @@ endtask
 `include "rsc_tb_parity_tests.svh"
 `include "rsc_tb_slot_tests.svh"
 `include "rsc_tb_concurrent_tests.svh"
+`include "rsc_tb_spec_tests.svh"
 
 task automatic run_test(string name);
   apply_reset(10);
@@ -1317,6 +1318,11 @@ task automatic run_test(string name);
     "enable_fetch": test_enable_fetch();
     "rx_slot_commit": test_rx_slot_commit();
     "encode_marker_write": test_encode_marker_write();
+    "rx_disable_hold": test_rx_disable_hold();
+    "rx_slot_unusable": test_rx_slot_unusable();
+    "irq_mask": test_irq_mask();
+    "sync_flywheel": test_sync_flywheel();
+    "status_priority": test_status_priority();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
