@@ -10,6 +10,9 @@ bit irq_history[64];
 bit irq_watch;
 longint unsigned irq_first_high_edge;
 bit ready_high_seen;
+int unsigned ready_high_edges;
+longint unsigned ready_high_first_edge;
+longint unsigned ready_high_last_edge;
 bit taken_seen;
 longint unsigned irq_status_write_edge;
 longint unsigned irq_enable_write_edge;
@@ -24,7 +27,12 @@ always @(posedge clk) begin
     irq_first_high_edge = cycle;
     irq_watch = 1'b0;
   end
-  if (rst_n && (s_a_tready || s_b_tready)) ready_high_seen = 1'b1;
+  if (rst_n && (s_a_tready || s_b_tready)) begin
+    if (!ready_high_seen) ready_high_first_edge = cycle;
+    ready_high_seen = 1'b1;
+    ready_high_last_edge = cycle;
+    ready_high_edges++;
+  end
   if (rst_n && ((s_a_tvalid && s_a_tready) || (s_b_tvalid && s_b_tready))) taken_seen = 1'b1;
   if (rst_n && apb_psel && apb_penable && apb_pready && apb_pwrite) begin
     if (apb_paddr == REG_IRQ_STATUS) irq_status_write_edge = cycle;
@@ -96,6 +104,7 @@ task automatic test_rx_disable_hold();
   // Clear the flags before the edge that ends the cycle after the access cycle
   taken_seen = 1'b0;
   ready_high_seen = 1'b0;
+  ready_high_edges = 0;
   stop_edge = ctrl_write_edge;
   sent_at_stop = src_a.sent;
   note($sformatf("receive path disabled at edge %0d with %0d symbols taken", stop_edge, sent_at_stop));
@@ -115,8 +124,11 @@ task automatic test_rx_disable_hold();
   if (done_ptr != 1) fail("job on the unfinished frame completed while the receive path was disabled");
   reg_expect(REG_STATUS, 32'h1, 32'h1, "STATUS.BUSY with the job waiting for its frame");
   expect_sync_state(SYNC_LOCK_STATE, "SYNC_STATE 3000 cycles after RX_ENABLE cleared");
-  if (src_a.sent != sent_at_stop || taken_seen) fail("symbols taken while the receive path was disabled");
-  if (ready_high_seen) fail("stream ready high while the receive path was disabled");
+  if (src_a.sent != sent_at_stop || taken_seen)
+    fail($sformatf("%0d symbols taken while the receive path was disabled", src_a.sent - sent_at_stop));
+  if (ready_high_seen)
+    fail($sformatf("stream ready high at %0d edges while the receive path was disabled, %0d to %0d edges after the access edge",
+                   ready_high_edges, ready_high_first_edge - stop_edge, ready_high_last_edge - stop_edge));
 
   note("enable the receive path again");
   reg_write(REG_CTRL, CTRL_ENABLE | CTRL_RX_ENABLE);
