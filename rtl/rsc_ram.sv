@@ -25,9 +25,9 @@ module rsc_ram #(
   localparam int unsigned LANE_W = WIDTH / LANES;
   localparam int unsigned STORE_W = WIDTH + LANES;
 
-  // Map by size, or to macros on request
-  // Only an array mapped on request may keep its last bits in a flop column. The arrays over the
-  // threshold keep padded columns, because their floorplans place each macro by name.
+  // Map by size, or to macros on request. Arrays over the threshold keep padded columns, because
+  // their floorplans place each macro by name, so only an array mapped on request may keep its
+  // last bits in a flop column.
   localparam bit BY_SIZE = DEPTH * STORE_W > FLOP_MAX_BITS;
   localparam bit BY_REQUEST = !BY_SIZE && MAPPING == "macro";
 
@@ -105,11 +105,11 @@ module rsc_ram #(
     end
   end
 
-  // Check parity with the read data
-  // Macro data leaves the macro 7 to 9 ns after the clock at the slow corner, so a user should
-  // register rdata and parity_err before any further logic.
+  // Pass the read data on. Macro data leaves the macro 7 to 9 ns after the clock at the slow
+  // corner, so a user should register rdata and parity_err before any further logic.
   assign rdata = store_rdata[WIDTH-1:0];
 
+  // Check parity with the read data
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       parity_err[l] = rvalid && (^{store_rdata[WIDTH+l], store_rdata[l*LANE_W+:LANE_W]});

@@ -242,5 +242,4 @@ module rsc_ram_cell #(
     );
   end
 
-
 endmodule

@@ -158,9 +158,9 @@ module rsc_ram_macro #(
   assign wmask_pad = PAD_W'(wmask[MACRO_BITS-1:0]);
 
 `ifndef SYNTHESIS
-  // Route a bit flip to the flop column, or to the macro or flop row holding the word
-  // Each cell picks the flip up from an event, because Verilator binds a task call into one
-  // instance of a generate loop to the wrong instance.
+  // Route a bit flip to the flop column, or to the macro or flop row holding the word. Each cell
+  // picks the flip up from an event, because Verilator binds a task call into one instance of a
+  // generate loop to the wrong instance.
   bit flip_column;
   int unsigned flip_row;
   int unsigned flip_col;
