@@ -112,7 +112,7 @@ module rsc_enc_inner
     return wrapped[N_W] ? sum[N_W-1:0] : wrapped[N_W-1:0];
   endfunction
 
-  // The job engine checked the table, the tie rule is for the decoder
+  // Fields that the job engine checks and the decoder uses
   logic unused_trellis;
   assign unused_trellis = ^{trellis.valid, trellis.tie_pred1};
 
@@ -142,7 +142,7 @@ module rsc_enc_inner
     end
   end
 
-  // Issue one beat when the buffer has room for everything in flight
+  // Drive the port from the buffer head
   assign head = fifo[rd_ptr];
   assign m_mod_tvalid = (level != '0);
   assign m_mod_tdata = m_mod_tvalid ? head.data : '0;
@@ -151,6 +151,7 @@ module rsc_enc_inner
   assign pop = m_mod_tvalid && m_mod_tready;
   assign held = m_mod_tvalid && !m_mod_tready;
 
+  // Issue one beat when the buffer has room for everything in flight
   assign issue = active && !ending && !end_now && ((marker_left != '0) || (code_left != '0)) &&
       ((32'(level) + 32'(token1.valid) + 32'(token2.valid)) < FIFO_DEPTH);
   assign issue_code = issue && (marker_left == '0);
@@ -173,6 +174,7 @@ module rsc_enc_inner
           user: 1'b0
       };
 
+  // Finish once the frame has left the buffer
   assign finished = active && ((pop && head.last) || (ending && level == '0));
 
   // Frame sequence and address generation
@@ -226,6 +228,7 @@ module rsc_enc_inner
           delta     <= add_mod(delta, dd, n);
         end
 
+        // Advance the code state
         if (push && !token2.marker) begin
           state <= ((state << 1) | STATE_W'(shift_bit)) & state_mask_q;
         end

@@ -83,7 +83,7 @@ module rsc_enc_outer
   logic       [      FILL_W:0]           total;
   logic                                  full;
 
-  // The job engine checked the table, the tie rule is for the decoder
+  // Fields that the job engine checks and the decoder uses
   logic                                  unused_trellis;
   assign unused_trellis = ^{trellis.valid, trellis.tie_pred1};
 
@@ -236,7 +236,7 @@ module rsc_enc_outer
         default: ;
       endcase
 
-      // A new job restarts, a stop abandons the block
+      // Restart on a new job and abandon the block on a stop
       if (start) begin
         phase       <= OUT_DATA;
         state       <= '0;

@@ -86,7 +86,7 @@ module rsc_enc_reader
   assign rd.req_len = 4'(burst_len - LEN_W'(1));
   assign req_fire = rd.req_valid && rd.req_ready;
 
-  // Take every beat, beats after an error or a stop are dropped
+  // Take every beat and drop those after an error or a stop
   assign rd.data_ready = 1'b1;
   assign beat = rd.data_valid;
   assign beat_last = beat && rd.data_last;
@@ -144,6 +144,7 @@ module rsc_enc_reader
         stopped      <= 1'b1;
       end
 
+      // Go idle once every burst has drained
       if (active && !start && (stopped || kill || words_left == '0) && bursts == '0 && !req_fire) begin
         active <= 1'b0;
       end
