@@ -27,6 +27,7 @@ module rsc_crc64
   logic [CRC_MAX_W-1:0] remainder;
   logic [CRC_MAX_W-1:0] next_crc;
 
+  // Mask the register to the CRC length
   always_comb begin
     case (crc_len)
       CRC_16:  len = BITS_W'(16);
@@ -57,6 +58,7 @@ module rsc_crc64
   // A short last word moves to the top so that it meets the last columns
   assign aligned = folded << SHIFT_W'(DEC_WORD_W - int'(bits));
 
+  // Sum the columns of the set bits and shift the remainder
   always_comb begin
     columns = '0;
     for (int k = 0; k < DEC_WORD_W; k++) begin
@@ -68,6 +70,7 @@ module rsc_crc64
     next_crc  = (columns ^ remainder) & len_mask;
   end
 
+  // Start from all ones
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       crc <= '0;

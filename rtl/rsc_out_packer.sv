@@ -212,6 +212,7 @@ module rsc_out_packer
 
   assign incoming = (s2_bits >= BITS_W'(DEC_WORD_W)) ? rd_data :
       rd_data & ((DEC_WORD_W'(1) << s2_bits) - 1'b1);
+
   // Bits of held above held_bits are stale after a flush or a new pass
   assign held_valid = held & ((DEC_WORD_W'(1) << held_bits) - 1'b1);
   assign joined = {{DEC_WORD_W{1'b0}}, held_valid} | ({{DEC_WORD_W{1'b0}}, incoming} << held_bits);
