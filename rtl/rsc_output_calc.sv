@@ -37,6 +37,7 @@ module rsc_output_calc
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
+  // Subtract the prior from the signed reliability, then scale, round and clip
   function automatic llr_t extrinsic(logic hard, rel_t rel, llr_t prior, logic [SCALE_W-1:0] gain);
     soft_t soft_value;
     diff_t diff;
@@ -101,6 +102,7 @@ module rsc_output_calc
     end
   end
 
+  // Register the results
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
