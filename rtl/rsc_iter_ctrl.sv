@@ -96,11 +96,12 @@ module rsc_iter_ctrl
   assign error_stop = job_stop || parity_err || (pass_done && pass_bus_err);
   assign outer_done = &(lane_done_seen | outer_lane_done);
 
-  // Decide after each pass, in the order CRC, stability, limit
+  // Stop after a pass on CRC, stability or the iteration limit
   assign stop_now = (stop_mask[STOP_CRC] && has_crc && pass_crc) ||
       (stop_mask[STOP_STABLE] && pass_iteration >= ITER_W'(2) && !pass_changed) ||
       pass_iteration == max_iter;
 
+  // Drive the warm-up starts
   assign inner_shift = inner_reach_shift;
   assign inner_offset = W_W'(inner_reach);
   assign outer_shift = outer_reach_shift;
@@ -144,13 +145,15 @@ module rsc_iter_ctrl
       kill        <= 1'b0;
       feed_stop   <= 1'b0;
       job_done    <= 1'b0;
+
+      // Collect the lane ends of the outer half
       if (outer_start) begin
         lane_done_seen <= '0;
       end else begin
         lane_done_seen <= lane_done_seen | outer_lane_done;
       end
 
-      // Record errors, the first parity error keeps its address
+      // Record errors and the address of the first parity error
       if (state != IDLE && state != FINISH) begin
         if (job_stop) begin
           aborted <= 1'b1;
@@ -165,7 +168,7 @@ module rsc_iter_ctrl
         end
       end
 
-      // Results of a pass that ends the job
+      // Record the results of each pass
       if (pass_done && state != IDLE && state != DRAIN && state != FINISH) begin
         job_iters     <= pass_iteration;
         job_corrected <= 32'(corrected_last);
@@ -224,8 +227,8 @@ module rsc_iter_ctrl
           end
         end
 
-        // The engines must be quiet before their mode changes, and the outer half overwrites the
-        // buffer that the pass still compares
+        // Wait for quiet engines before the mode changes, and for the pass to end because the outer
+        // half overwrites the buffer that the pass still compares
         INNER_END: begin
           if (error_stop || (pass_done && stop_now)) begin
             kill  <= 1'b1;
