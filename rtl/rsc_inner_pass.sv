@@ -200,7 +200,7 @@ module rsc_inner_pass
       .offset          (qpp_offset)
   );
 
-  // Pass over local offsets 0 .. W-1, each lane reads its own bank
+  // Read every bank at local offsets 0 to W-1
   logic [W_W-1:0] position;
   logic last_position;
 
@@ -302,6 +302,7 @@ module rsc_inner_pass
     end
   end
 
+  // Finish with the last write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done <= 1'b0;
@@ -327,6 +328,7 @@ module rsc_inner_pass
     end
   end
 
+  // Report the lowest bank in error
   always_ff @(posedge clk) begin
     parity_mem  <= MEM_EXT_O2I;
     parity_addr <= '0;
@@ -337,7 +339,7 @@ module rsc_inner_pass
     end
   end
 
-  // Only the interleaver fields and W are used from the derived values
+  // Inputs used only in part
   logic unused;
   assign unused = ^{der, qpp_active, trellis};
 

@@ -149,7 +149,7 @@ module rsc_inner_sched
       .offset          (qpp_offset)
   );
 
-  // Lane position inside the trellis, every window starts at its own segment with known starts
+  // Place each lane in the trellis. With known starts every window begins at its own segment.
   assign owned     = shift == '0;
   assign final_pos = owned && offset == der.w - 1'b1;
 
@@ -217,10 +217,10 @@ module rsc_inner_sched
           offset: offset
       };
 
-  // Shift the stages, the second waits while the stores register their read data
+  // Shift the read stages, the second one waiting while the stores register their data
   always_ff @(posedge clk) begin
     stage <= {stage[0], issued};
-    // Clear only the flags, the data fields need no reset
+    // Clear only the flags
     if (!rst_n || kill) begin
       for (int i = 0; i < 2; i++) begin
         stage[i].valid   <= '0;
@@ -283,13 +283,14 @@ module rsc_inner_sched
     end
   end
 
-  // The trellis end is followed by flush clocks without a step
+  // Flush after the trellis end
   always_comb begin
     for (int t = 0; t < S; t++) begin
       step_flush[t] = flush_left[t] != '0;
     end
   end
 
+  // Register the step fields and tag
   always_ff @(posedge clk) begin
     step_first <= stage[1].first;
     step_known <= stage[1].known;
@@ -328,6 +329,7 @@ module rsc_inner_sched
     end
   end
 
+  // Report the lowest bank in error, a channel error ahead of a prior error
   always_ff @(posedge clk) begin
     parity_mem  <= MEM_FRAME;
     parity_addr <= '0;
@@ -372,6 +374,7 @@ module rsc_inner_sched
 
   assign res_fields = res_tag;
 
+  // Keep owned results with the current half id
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= '0;
@@ -392,7 +395,7 @@ module rsc_inner_sched
     end
   end
 
-  // Write owned extrinsics to the bank named in the tag, in inner order to E_o2i with known starts
+  // Write owned extrinsics to the bank in the tag, and to E_o2i in inner order with known starts
   logic [S-1:0] bank_req;
 
   always_comb begin
@@ -449,7 +452,7 @@ module rsc_inner_sched
     end
   end
 
-  // Only the offsets and banks of the current position are used from the derived values
+  // Inputs used only in part
   logic unused_der;
   assign unused_der = ^{der, qpp_active};
 
