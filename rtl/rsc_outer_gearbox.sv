@@ -61,11 +61,12 @@ module rsc_outer_gearbox
   entry_t head1;
   logic [COUNT_W-1:0] reserved;
 
-  // Count values from their reservation, the reader's read latency is two clocks
+  // Count a value from its reservation, because the reader's data follows two clocks later
   assign ready = count + reserved <= COUNT_W'(DEPTH - SLACK);
   assign head0 = fifo[rd_ptr];
   assign head1 = fifo[rd_ptr+1'b1];
 
+  // Write one or two values
   always_ff @(posedge clk) begin
     if (push_count != 2'd0) begin
       fifo[wr_ptr] <= '{value: push_value0, owned: push_owned, final_value: push_final0};
@@ -75,6 +76,7 @@ module rsc_outer_gearbox
     end
   end
 
+  // Move the pointers and counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr   <= '0;
@@ -111,7 +113,7 @@ module rsc_outer_gearbox
   assign need_next = 2'(punct_mask[{next_phase_step, 1'b0}]) + 2'(punct_mask[{next_phase_step, 1'b1}]);
   assign last_step = STEP_W'(k) + STEP_W'(TAIL_STEPS - 1);
 
-  // Step assembly
+  // Assemble steps, dropping a leading value of the previous step
   logic active;
   logic first_pending;
   logic drop_pending;
@@ -157,7 +159,7 @@ module rsc_outer_gearbox
     end
   end
 
-  // Present the step, punctured bits as zero priors
+  // Count the flush clocks
   logic [FLUSH_W-1:0] flush_left;
 
   always_ff @(posedge clk) begin
@@ -176,9 +178,10 @@ module rsc_outer_gearbox
     end
   end
 
-  // The trellis end is followed by flush clocks without a step
+  // Flush after the trellis end
   assign step_flush = flush_left != '0;
 
+  // Present the step, punctured bits as zero priors
   always_ff @(posedge clk) begin
     outer_tag_t tag;
     llr_t second_value;

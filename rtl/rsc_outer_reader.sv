@@ -57,12 +57,14 @@ module rsc_outer_reader
   logic [S-1:0] lane_in;
   logic [S-1:0][LANE_W-1:0] lane_bank;
 
+  // Issue one or two values while every lane has room
   assign issue      = run && !kill && &lane_ready;
   assign pair_start = !offset[0];
   assign pair_whole = pair_start && offset != w - 1'b1;
   assign covered    = pair_whole ? 2'd2 : 2'd1;
   assign count      = (left < LEFT_W'(covered)) ? 2'(left) : covered;
 
+  // Find the segment of each lane
   always_comb begin
     for (int t = 0; t < S; t++) begin
       logic signed [SHIFT_W:0] segment;
@@ -72,6 +74,7 @@ module rsc_outer_reader
     end
   end
 
+  // Step one word at a time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       run    <= 1'b0;
@@ -144,10 +147,10 @@ module rsc_outer_reader
           offset: offset
       };
 
-  // Shift the stages, the second waits while the array registers its read data
+  // Shift the read stages, the second one waiting while the array registers its data
   always_ff @(posedge clk) begin
     stage <= {stage[0], issued};
-    // Clear only the flags, the data fields need no reset
+    // Clear only the flags
     if (!rst_n || kill) begin
       for (int i = 0; i < 2; i++) begin
         stage[i].count <= '0;
@@ -203,6 +206,7 @@ module rsc_outer_reader
     end
   end
 
+  // Report the lowest bank in error
   assign parity_mem = MEM_EXT_I2O;
 
   always_ff @(posedge clk) begin
