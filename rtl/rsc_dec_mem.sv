@@ -45,7 +45,7 @@ module rsc_dec_mem
       logic rvalid;
       logic [ADDR_W-1:0] addr;
 
-      // Writes and reads never meet on one bank, the checker holds that
+      // Serve a write or a read. The decoder checker asserts that they never meet on one bank.
       assign write = wr_buffer == x[0] && wr_req[b];
       assign read  = rd_req && rd_bank == LANE_W'(b) && (rd_buffer == x[0] || rd_both);
       assign req   = write || read;

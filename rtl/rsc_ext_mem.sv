@@ -57,6 +57,7 @@ module rsc_ext_mem
       end
     end
 
+    // Address bits above the depth
     logic unused_bank;
     assign unused_bank = ^addr[b];
   end
