@@ -20,7 +20,7 @@ module rsc_decoder
   localparam int unsigned WORD_W = EXT_OFF_W - 1;
   localparam int unsigned SHIFT_W = 5;
 
-  // The engines read their configuration up to six clocks after a step
+  // Wait eight idle clocks, because an engine reads its configuration up to six clocks after a step
   localparam int unsigned QUIET_CLOCKS = 8;
   localparam int unsigned QUIET_W = $clog2(QUIET_CLOCKS + 1);
 
@@ -110,7 +110,7 @@ module rsc_decoder
 
   assign feed_kill = kill || feed_stop;
 
-  // Inner codes whose output is not the shifted-in bit start every segment in state 0 in iteration 1
+  // Start each segment in state 0 in iteration 1 if the inner output is not the shifted-in bit
   logic feedback_only;
   logic general_code;
   logic known_starts;
@@ -136,7 +136,7 @@ module rsc_decoder
 
   assign known_starts = general_code && first_iter;
 
-  // Error details, a bus error names the burst address and a frame buffer error its buffer
+  // Report the burst address of a bus error and the buffer of a frame error
   logic [AXI_ADDR_W-1:0] frame_buffer_bit;
 
   assign frame_buffer_bit = (ctrl_err_mem == MEM_FRAME) ?
@@ -225,6 +225,7 @@ module rsc_decoder
   mem_id_e in_parity_mem;
   logic [AXI_ADDR_W-1:0] in_parity_addr;
 
+  // Split the channel parity error by bank
   always_comb begin
     for (int b = 0; b < S; b++) begin
       llr_parity_err[b] = llr.rd_parity_err && llr.rd_err_bank == BANK_W'(b);
@@ -282,7 +283,7 @@ module rsc_decoder
       .parity_addr   (in_parity_addr)
   );
 
-  // Boundary chain and correction pass after the first inner half of a general code
+  // Boundary chain and correction pass
   logic [S-1:0] pass_o2i_req;
   logic [WORD_W-1:0] pass_o2i_addr;
   logic [S-1:0] pass_i2o_req;
@@ -374,6 +375,7 @@ module rsc_decoder
   logic [S-1:0] dec_wr_req;
   logic [S-1:0][DEC_ADDR_W-1:0] dec_wr_addr;
   logic [S-1:0][DEC_WORD_W-1:0] dec_wr_data;
+  logic [S-1:0] lane_busy;
 
   for (genvar t = 0; t < S; t++) begin : g_lane
     logic gear_valid;
@@ -417,7 +419,7 @@ module rsc_decoder
         .step_tag    (gear_tag)
     );
 
-    // Feed the engine from the half in progress, step flags only with a step
+    // Feed the engine from the running half
     assign siso.mode = mode;
     assign siso.rule = cfg.rule;
     assign siso.scale = cfg.scale;
@@ -474,7 +476,6 @@ module rsc_decoder
   end
 
   // Count clocks without a step or flush on any engine
-  logic [S-1:0] lane_busy;
   logic [QUIET_W-1:0] quiet_count;
 
   always_ff @(posedge clk) begin
@@ -540,8 +541,8 @@ module rsc_decoder
   );
 
   // Packer, CRC and DMA
-  logic pk_parity_err;
-  logic [AXI_ADDR_W-1:0] pk_parity_addr;
+  logic packer_parity_err;
+  logic [AXI_ADDR_W-1:0] packer_parity_addr;
 
   rsc_out_packer #(
       .S        (S),
@@ -586,15 +587,15 @@ module rsc_decoder
       .wr_rsp_valid       (dma.rsp_valid),
       .wr_rsp_err         (dma.rsp_err),
       .wr_rsp_resp        (dma.rsp_resp),
-      .parity_err         (pk_parity_err),
-      .parity_addr        (pk_parity_addr)
+      .parity_err         (packer_parity_err),
+      .parity_addr        (packer_parity_addr)
   );
 
   // Report the first parity error of a clock
   always_comb begin
-    parity_err  = in_parity_err || rd_parity_err || pk_parity_err || correct_parity_err;
+    parity_err  = in_parity_err || rd_parity_err || packer_parity_err || correct_parity_err;
     parity_mem  = MEM_DECISION;
-    parity_addr = pk_parity_addr;
+    parity_addr = packer_parity_addr;
     if (correct_parity_err) begin
       parity_mem  = correct_parity_mem;
       parity_addr = correct_parity_addr;
