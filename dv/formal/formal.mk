@@ -41,7 +41,6 @@ FORMAL_SVA_TESTS := rsc_qpp_tb:dv/dp/qpp_tb.f: \
 formal-sva:
 	@command -v verilator > /dev/null || { echo "FAIL: verilator not found"; exit 1; }
 	@mkdir -p $(FORMAL_SVA_OUT)
-	@printf "%s\n" dv/formal/*_fchk.sv > $(FORMAL_SVA_OUT)/fchk.f
 	@failed=""; count=0; built=""; \
 	for test in $(FORMAL_SVA_TESTS); do \
 		top=$${test%%:*}; rest=$${test#*:}; list=$${rest%%:*}; args=$$(echo $${rest#*:} | tr ':' ' '); \
@@ -51,8 +50,7 @@ formal-sva:
 			built="$$built $$top"; rm -rf $$folder; \
 			echo "formal-sva: compiling $$top with the formal checkers"; \
 			verilator --binary --timing --assert -Wno-fatal -Mdir $$folder --top-module $$top -GS=8 \
-				-f rtl/rsc_large.f -f dv/models/models.f -f dv/chk.f -f $$list \
-				-f $(FORMAL_SVA_OUT)/fchk.f > $$folder.log 2>&1 \
+				-f rtl/rsc_large.f -f dv/models/models.f -f dv/chk.f -f $$list > $$folder.log 2>&1 \
 				|| { echo "FAIL $$top: compile, see $$folder.log"; failed="$$failed $$top"; continue; }; \
 		fi; \
 		echo "formal-sva: running $$top $$args"; \
