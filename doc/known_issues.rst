@@ -54,6 +54,24 @@ Receive path
      - The weights are applied where the symbols leave the per-channel deskew lines, to avoid about 1,000 flops of
        weighted delay.
 
+Registers and interrupt
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason and status
+   * - ``irq`` rises one cycle later after a completion write than the interrupt timing of the Interface
+       specification gives.
+     - With ``CPL`` enabled, ``irq`` is first high three clock edges after the handshake of the completion write's
+       OKAY response, where the specification gives two. The AXI manager registers every write response before the
+       job engine sees it, so ``IRQ_STATUS.CPL`` is set one cycle after the handshake. ``IRQ_STATUS`` writes and
+       ``IRQ_ENABLE`` writes change ``irq`` at the specified distance. Removing the response register would move every
+       response-driven step of the job engine by one cycle, and it was not done for this release. ``top_irq_mask``
+       fails on both builds and is listed in ``dv/tests/known_failures.list``.
+
 Implementation and sign-off
 ---------------------------
 
