@@ -72,6 +72,13 @@ Registers and interrupt
        response-driven step of the job engine by one cycle, and it was not done for this release. ``top_irq_mask``
        fails on both builds and is listed in ``dv/tests/known_failures.list``.
 
+   * - Some statements of the Interface specification have no check in any test.
+     - A trace of the specification against the tests found no check that a ring size change moves no index, that
+       reserved descriptor fields are ignored, of the largest ``K`` and ``N`` of the legal block sizes table, or of
+       ring setup refused while ``STATUS.BUSY`` is set with ``ENABLE`` at 0 at the top level (the register file
+       testbench checks it). ``STAT_OVERFLOWS`` and ``STAT_DESKEWS`` are checked only in the receive path and
+       register file testbenches.
+
 Implementation and sign-off
 ---------------------------
 
