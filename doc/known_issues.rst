@@ -74,8 +74,8 @@ Registers and interrupt
 
    * - Some statements of the Interface specification have no check in any test.
      - A trace of the specification against the tests found no check that a ring size change moves no index, that
-       reserved descriptor fields are ignored, of the largest ``K`` and ``N`` of the legal block sizes table, or of
-       ring setup refused while ``STATUS.BUSY`` is set with ``ENABLE`` at 0 at the top level (the register file
+       reserved descriptor fields are ignored, of the largest ``K`` at rates 2/3, 3/4 and 4/5 in the legal block sizes
+       table, or of ring setup refused while ``STATUS.BUSY`` is set with ``ENABLE`` at 0 at the top level (the register file
        testbench checks it). ``STAT_OVERFLOWS`` and ``STAT_DESKEWS`` are checked only in the receive path and
        register file testbenches.
 
