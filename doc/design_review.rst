@@ -45,7 +45,9 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
      - high
      - Edge tables have shadow and active copies. A table commit takes effect only when no job is in flight.
      - ``top_table_commit`` (ENCODE jobs before and after an inner table commit, an outer commit pending until a
-       DECODE job ends), ``regfile_trellis`` (active copies unchanged while a job is in flight)
+       DECODE job ends), ``top_table_commit_decode`` (another code committed during a decode and just before a
+       descriptor fetch, each job keeping the old code, and decodes after the commits against the model),
+       ``regfile_trellis`` (active copies unchanged while a job is in flight)
    * - 4
      - With jobs overlapping and completions in order, a failing job behind a long one waited thousands of cycles for its
        completion, past the 256-cycle bound.

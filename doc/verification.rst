@@ -198,6 +198,19 @@ Test                            What it checks
                                 match the model's decode of it. Otherwise the next DECODE may take that frame or the one
                                 after, and the log says which. An aborted stream frame ends with ``tuser``, and the next
                                 ENCODE matches the testbench encoder
+``top_table_commit_decode``     A DECODE job of a code A frame (the 4-state outer code and the accumulator) is in its
+                                third iteration when code B (an 8-state outer code and 1/(1 + D + D^2)) is written and
+                                committed. ``TABLE_STATUS`` is then read every third cycle until both pending bits clear.
+                                The pending and valid bits must stay set while the job is in flight, and each pending bit
+                                must clear between two reads that enclose a cycle with no job in flight. The job must match
+                                the model's decode with code A. A second code A frame, queued while the commit is pending,
+                                must match the model's decode with code A if it was fetched with both bits still set, or
+                                with code B if both had cleared, and the log says which. A code B frame is then decoded
+                                with code B. Code A is committed again with no job in flight and ``SQ_TAIL`` is written
+                                right after, so that the next descriptor is requested while the commit is pending. That
+                                job must decode its code B frame with code B, and the job after it a code A frame with
+                                code A. Every result is the model's, and the vector script fails when the two codes
+                                decode a frame alike
 ==============================  =========================================================================================
 
 Fault injection
@@ -377,7 +390,8 @@ slot commit after capture, before the check     Concurrent requests       ``top_
 commit of the receive slot mid-frame            Concurrent requests       ``top_rx_slot_commit``
 ``RX_SLOT`` changed mid-frame                   Concurrent requests       ``top_slot_crc_alternate``
 receive settings written while receiving        Register access           ``regfile_access``, ``top_reg_reset``
-``TABLE_COMMIT`` while a job runs               Edge tables               ``regfile_trellis``, ``top_table_commit``
+``TABLE_COMMIT`` while a job runs               Edge tables               ``regfile_trellis``, ``top_table_commit``,
+                                                                          ``top_table_commit_decode``
 ``ABORT`` around the completion write           Errors, Concurrent        ``top_abort_cpl_edge``, ``top_abort_late``,
                                                 requests                  ``ctrl_errors``
 ``ABORT`` before or after a job's dispatch      Job start, Concurrent     ``top_abort_during_start``, ``top_cover_abort``,

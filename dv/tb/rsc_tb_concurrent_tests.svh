@@ -375,3 +375,285 @@ task automatic test_encode_marker_write();
   encode_frame(slots[0], second_words, outer_rows, 2, inner_rows, 1, final_marker, frame);
   check_frame(frames_before + 1, frame, 1'b0, "ENCODE job after the marker writes");
 endtask
+
+// Table commit while a decode iterates, frames of two codes from dv/tb/rsc_tb_table_vectors.py
+localparam longint unsigned TABLE_POLL_LIMIT = 1_000_000;
+localparam int unsigned TABLE_COMMIT_HALF = 2;
+
+typedef struct {
+  int unsigned frame;
+  int unsigned code;
+  int unsigned max_iter;
+  int unsigned stop;
+  int unsigned status;
+  int unsigned iters;
+  int unsigned corrected;
+} table_result_t;
+
+table_result_t table_results[$];
+
+// Descriptor requests and TABLE_STATUS reads, by the edge that samples the request or the setup cycle
+longint unsigned desc_request_edges[$];
+bit desc_request_held;
+longint unsigned table_setup_edge;
+longint unsigned table_read_edges[$];
+logic [31:0] table_read_values[$];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    desc_request_held <= 1'b0;
+  end else begin
+    if (m_axi_arvalid && !desc_request_held && in_sq(m_axi_araddr)) desc_request_edges.push_back(cycle);
+    desc_request_held <= m_axi_arvalid && !m_axi_arready && in_sq(m_axi_araddr);
+    if (apb_psel && !apb_penable && !apb_pwrite && apb_paddr == REG_TABLE_STATUS) table_setup_edge <= cycle;
+    if (apb_psel && apb_penable && apb_pready && !apb_pwrite && apb_paddr == REG_TABLE_STATUS) begin
+      table_read_edges.push_back(table_setup_edge);
+      table_read_values.push_back(apb_prdata);
+    end
+  end
+end
+
+function automatic string code_name(int unsigned code);
+  return code != 0 ? "b" : "a";
+endfunction
+
+task automatic read_table_results();
+  int fd;
+  int field[7];
+  table_result_t entry;
+  table_results.delete();
+  fd = $fopen(case_path("jobs.txt"), "r");
+  if (fd == 0) begin
+    fail("cannot open jobs.txt");
+    return;
+  end
+  while ($fscanf(fd, "%d %d %d %d %d %d %d", field[0], field[1], field[2], field[3], field[4], field[5], field[6]) == 7)
+  begin
+    entry.frame = field[0];
+    entry.code = field[1];
+    entry.max_iter = field[2];
+    entry.stop = field[3];
+    entry.status = field[4];
+    entry.iters = field[5];
+    entry.corrected = field[6];
+    table_results.push_back(entry);
+  end
+  $fclose(fd);
+  if (table_results.size() != case_get("lines"))
+    fail($sformatf("jobs.txt has %0d lines, expected %0d", table_results.size(), case_get("lines")));
+endtask
+
+function automatic int table_line(int unsigned frame, int unsigned code);
+  foreach (table_results[i]) if (table_results[i].frame == frame && table_results[i].code == code) return i;
+  fail($sformatf("jobs.txt has no result of frame %0d with code %s", frame, code_name(code)));
+  return -1;
+endfunction
+
+// Expect the model's results of a job frame decoded with one code
+function automatic void expect_code(ref job_t job, input int unsigned frame, input int unsigned code);
+  logic [63:0] words[$];
+  int line = table_line(frame, code);
+  if (line < 0) return;
+  job.status_mask = 8'(1) << table_results[line].status;
+  job.check_iters = 1'b1;
+  job.iters = table_results[line].iters;
+  job.check_corrected = 1'b1;
+  job.corrected = table_results[line].corrected;
+  job.check_data = 1'b1;
+  read_words($sformatf("job%0d_%s.hex", frame, code_name(code)), words);
+  job.data = words;
+`ifndef RSC_GATE_LEVEL
+  dut.u_decoder.u_ext_mon.expect_trace(job.out_addr, case_path($sformatf("trace%0d_%s", frame, code_name(code))));
+`endif
+endfunction
+
+// DECODE job of a frame, its descriptor fields from the frame's first result line
+function automatic job_t table_decode_job(int unsigned frame);
+  job_t job = new_job(OP_DECODE, 0, 1, 2'b00);
+  foreach (table_results[i]) begin
+    if (table_results[i].frame == frame) begin
+      job.max_iter = table_results[i].max_iter;
+      job.stop = 2'(table_results[i].stop);
+      break;
+    end
+  end
+  job.status_mask = status_bit(ST_OK) | status_bit(ST_CRC_FAIL);
+  job.check_sync = 1'b1;
+  job.sync_valid = 1'b1;
+  job.sync_offset = 0;
+  job.inverted = 1'b0;
+  job.flywheel = 1'b0;
+  return job;
+endfunction
+
+// A job is in flight from its descriptor request to the response of its completion write
+function automatic bit job_in_flight(longint unsigned sample);
+  foreach (desc_request_edges[j])
+  if (j < jobs.size() && sample >= desc_request_edges[j] && (jobs[j].done_cycle == 0 || sample <= jobs[j].done_cycle))
+    return 1'b1;
+  return 1'b0;
+endfunction
+
+// Find the two reads around the clearing of a pending bit and check that a cycle between them has no job in flight
+function automatic bit pending_cleared(int unsigned bit_index, string what, output longint unsigned last_set,
+                                       output longint unsigned first_clear);
+  int last = -1;
+  bit idle = 1'b0;
+  foreach (table_read_values[i]) if (table_read_values[i][bit_index]) last = i;
+  if (last < 0 || last + 1 >= int'(table_read_values.size())) begin
+    fail($sformatf("%s: no TABLE_STATUS read saw the bit set and then clear", what));
+    return 1'b0;
+  end
+  last_set = table_read_edges[last];
+  first_clear = table_read_edges[last+1];
+  for (int i = 0; i < last; i++)
+    if (!table_read_values[i][bit_index])
+      fail($sformatf("%s: clear at the read of cycle %0d, set again later", what, table_read_edges[i]));
+  for (longint unsigned t = last_set; t <= first_clear; t++) if (!job_in_flight(t)) idle = 1'b1;
+  if (!idle) fail($sformatf("%s: cleared between cycles %0d and %0d, with a job in flight in each", what, last_set,
+                            first_clear));
+  note($sformatf("%s: set at the read of cycle %0d, clear at the read of cycle %0d", what, last_set, first_clear));
+  return 1'b1;
+endfunction
+
+// Read TABLE_STATUS until both commits have taken effect, and expect the queued job to decode its frame with the
+// code that was active at its descriptor request
+task automatic follow_commit(int unsigned queued, int unsigned frame, int unsigned old_code, output int table_code);
+  logic [31:0] value;
+  longint unsigned last_set[2];
+  longint unsigned first_clear[2];
+  longint unsigned start = cycle;
+  longint unsigned request;
+  bit found[2];
+  job_t job;
+
+  table_code = -1;
+  do begin
+    reg_read(REG_TABLE_STATUS, value);
+    if (table_code < 0 && desc_request_edges.size() > queued && value[5:4] == 2'b11 &&
+        table_read_edges[table_read_edges.size()-1] >= desc_request_edges[queued]) begin
+      table_code = old_code;
+      job = jobs[queued];
+      expect_code(job, frame, old_code);
+      jobs[queued] = job;
+      note($sformatf("job frame %0d fetched in cycle %0d with both commits pending, code %s expected", frame,
+                     desc_request_edges[queued], code_name(old_code)));
+    end
+    if (cycle - start > TABLE_POLL_LIMIT) begin
+      fail($sformatf("TABLE_STATUS 0x%08h still pending %0d cycles after the commit", value, TABLE_POLL_LIMIT));
+      break;
+    end
+  end while (value[5:4] != 2'b00);
+
+  foreach (table_read_values[i])
+    if (table_read_values[i][1:0] != 2'b11)
+      fail($sformatf("TABLE_STATUS 0x%08h at the read of cycle %0d, both tables should stay valid",
+                     table_read_values[i], table_read_edges[i]));
+  found[0] = pending_cleared(TABLE_ST_OUTER_PENDING, "OUTER_PENDING", last_set[0], first_clear[0]);
+  found[1] = pending_cleared(TABLE_ST_INNER_PENDING, "INNER_PENDING", last_set[1], first_clear[1]);
+
+  // A job requested after both bits cleared runs on the new code
+  if (table_code < 0) begin
+    wait_fetch(queued);
+    request = desc_request_edges[queued];
+    if (found[0] && found[1] && first_clear[0] < request && first_clear[1] < request) begin
+      table_code = 1 - int'(old_code);
+      job = jobs[queued];
+      expect_code(job, frame, 1 - old_code);
+      jobs[queued] = job;
+      note($sformatf("job frame %0d fetched in cycle %0d after both commits took effect, code %s expected", frame,
+                     request, code_name(1 - old_code)));
+    end else begin
+      note($sformatf("job frame %0d fetched in cycle %0d, which the reads do not place against the commits", frame,
+                     request));
+    end
+  end
+endtask
+
+// Write the tables of one code, then commit both
+task automatic commit_code(int unsigned code, logic [10:0] outer[$], logic [10:0] inner[$]);
+  foreach (outer[e]) reg_write(REG_TRELLIS_OUTER + 12'(4 * e), 32'(outer[e]));
+  foreach (inner[e]) reg_write(REG_TRELLIS_INNER + 12'(4 * e), 32'(inner[e]));
+  reg_write(REG_TABLE_CFG, 32'(case_get({"nu_outer_", code_name(code)})) |
+                           (32'(case_get({"nu_inner_", code_name(code)})) << 4));
+  table_read_edges.delete();
+  table_read_values.delete();
+  reg_write(REG_TABLE_COMMIT, 32'h3);
+endtask
+
+task automatic test_table_commit_decode();
+  logic [10:0] outer_b[$];
+  logic [10:0] inner_b[$];
+  int unsigned first;
+  int table_code;
+  job_t job;
+
+  // Vectors, code A tables and the receive path
+  run_script($sformatf("python3 dv/tb/rsc_tb_table_vectors.py %s %0d %s", build_name(), seed, out_dir));
+  if (errors != 0 || !read_case("case.txt", 1'b1)) return;
+  read_table_results();
+  read_hex_rows("outer_a.hex", outer_rows);
+  read_hex_rows("inner_a.hex", inner_rows);
+  read_hex_rows("outer_b.hex", outer_b);
+  read_hex_rows("inner_b.hex", inner_b);
+  load_tables(outer_rows, case_get("nu_outer_a"), inner_rows, case_get("nu_inner_a"));
+  program_slot(0, case_slot());
+  if (slot_n(0) != case_get("n")) fail($sformatf("N %0d here, %0d in the model", slot_n(0), case_get("n")));
+  setup_rings(4, 4);
+  reg_write(REG_IRQ_ENABLE, 32'h1f);
+  fast_memory();
+  setup_case_rx(0);
+  enable(1'b1, 1'b1);
+  desc_request_edges.delete();
+
+  // Preamble decodes, then the whole stream
+  read_symbols("chan_a.hex", stream_symbols);
+  stream_pushed = 0;
+  stream_preamble(0);
+  push_stream(stream_symbols.size());
+
+  note("job frame 0 of code A decoded while code B is committed");
+  first = jobs.size();
+  job = table_decode_job(0);
+  expect_code(job, 0, 0);
+  post(job);
+  wait_fetch(first);
+  wait_half(1'b0, TABLE_COMMIT_HALF, "inner half of iteration 3");
+  commit_code(1, outer_b, inner_b);
+  reg_expect(REG_TABLE_STATUS, 32'h33, 32'h33, "TABLE_STATUS right after the commit");
+  if (done_ptr > first) fail("the first job completed before the commit, the case is not reached");
+
+  note("job frame 1 of code A queued while the commit is pending");
+  job = table_decode_job(1);
+  post(job);
+  follow_commit(first + 1, 1, 0, table_code);
+  foreach (table_read_values[i])
+    if (table_read_edges[i] <= jobs[first].done_cycle && table_read_values[i][5:4] != 2'b11)
+      fail($sformatf("TABLE_STATUS 0x%08h at the read of cycle %0d, while the first job is in flight",
+                     table_read_values[i], table_read_edges[i]));
+  reap(2);
+  reg_expect(REG_TABLE_STATUS, 32'h03, 32'h33, "TABLE_STATUS after the commit of code B");
+
+  note("job frame 2 of code B on the new tables");
+  job = table_decode_job(2);
+  expect_code(job, 2, 1);
+  post(job);
+  reap(1);
+
+  // Ring SQ_TAIL right after the commit, so that the descriptor is requested during the conversion
+  note("code A committed with no job in flight, job frame 3 of code B fetched during the conversion");
+  job = table_decode_job(3);
+  post(job, 1'b0);
+  commit_code(0, outer_rows, inner_rows);
+  ring_tail();
+  follow_commit(first + 3, 3, 1, table_code);
+  if (table_code != 1) fail("job frame 3 was not fetched with the commits pending, the case is not reached");
+  reap(1);
+  reg_expect(REG_TABLE_STATUS, 32'h03, 32'h33, "TABLE_STATUS after the commit of code A");
+
+  note("job frame 4 of code A on the tables committed again");
+  job = table_decode_job(4);
+  expect_code(job, 4, 0);
+  post(job);
+  reap(1);
+endtask

@@ -1317,6 +1317,7 @@ task automatic run_test(string name);
     "enable_fetch": test_enable_fetch();
     "rx_slot_commit": test_rx_slot_commit();
     "encode_marker_write": test_encode_marker_write();
+    "table_commit_decode": test_table_commit_decode();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
