@@ -1323,6 +1323,7 @@ task automatic run_test(string name);
     "irq_mask": test_irq_mask();
     "sync_flywheel": test_sync_flywheel();
     "status_priority": test_status_priority();
+    "table_commit_decode": test_table_commit_decode();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
