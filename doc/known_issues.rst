@@ -79,6 +79,12 @@ Registers and interrupt
        testbench checks it). ``STAT_OVERFLOWS`` and ``STAT_DESKEWS`` are checked only in the receive path and
        register file testbenches.
 
+   * - ``top_table_commit_decode`` does not always tell which table its queued job should use.
+     - The test reads ``TABLE_STATUS`` every third cycle. When the pending bits clear within the two cycles around the
+       queued job's descriptor request (seen on the large build with seed 2), the job is checked only for its status
+       and sync fields, and the extrinsic monitor checks its halves against the model run on the tables the job
+       received. Its completion and data are then not compared with the model's result for either code.
+
 Implementation and sign-off
 ---------------------------
 
