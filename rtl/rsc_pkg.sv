@@ -13,22 +13,22 @@ package rsc_pkg;
   localparam int unsigned N_MAX = 2 * (K_MAX + TAIL_STEPS);
   localparam int unsigned NU_MAX = 4;
   localparam int unsigned M_MAX = 1 << NU_MAX;
+  localparam int unsigned EDGES_MAX = 2 * M_MAX;
+  localparam int unsigned PUNCT_P_MAX = 8;
+  localparam int unsigned MARKER_LEN = 64;
+  localparam int unsigned ITER_MAX = 16;
+  localparam int unsigned NUM_SLOTS = 4;
 
   // Upper predecessor of state q in a trellis of the given memory
   function automatic int unsigned pred1(int unsigned q, int unsigned memory);
     return ((q >> 1) | (1 << (memory - 1))) & (M_MAX - 1);
   endfunction
 
-  // A state outside a smaller trellis is never read, so it keeps the full trellis predecessor
+  // A state outside a smaller trellis is never read, so it keeps the full trellis predecessor,
   // and a state at or above M_MAX / 2 needs no select over nu
   function automatic logic pred1_moves(int unsigned q, int unsigned memory);
     return q < (1 << memory) && pred1(q, memory) != pred1(q, NU_MAX);
   endfunction
-  localparam int unsigned EDGES_MAX = 2 * M_MAX;
-  localparam int unsigned PUNCT_P_MAX = 8;
-  localparam int unsigned MARKER_LEN = 64;
-  localparam int unsigned ITER_MAX = 16;
-  localparam int unsigned NUM_SLOTS = 4;
 
   // Field widths
   localparam int unsigned K_W = $clog2(K_MAX + 1);
@@ -189,14 +189,13 @@ package rsc_pkg;
     MODE_OUTER = 1'b1
   } siso_mode_e;
 
-  // ---- Slot derived values (decode datapath section) ----
-
+  // Decode datapath sizes
   localparam int unsigned S_MAX = S_LARGE;
   localparam int unsigned BANK_W = $clog2(S_MAX);
   localparam int unsigned W_W = N_W;
   localparam int unsigned CRC_COLS = 64;
 
-  // Values derived at slot commit, per the Algorithm document, section Slot derivations
+  // Values derived at slot commit (Decoding algorithm document, section Slot derivations)
   typedef struct packed {
     logic valid;
     logic s_divides_n;
@@ -225,7 +224,7 @@ package rsc_pkg;
   localparam int unsigned DEC_WORD_W = 64;
   localparam int unsigned HALF_ID_W = 2;
 
-  // Engine tag of an inner step, the half ID sits at the top of both tag forms
+  // Engine tag of an inner step. The half ID sits at the top of both tag forms.
   typedef struct packed {
     logic [HALF_ID_W-1:0] half_id;
     logic [SISO_TAG_W-HALF_ID_W-EXT_OFF_W-BANK_W-4:0] spare;
@@ -245,8 +244,6 @@ package rsc_pkg;
     logic info;
     logic final_step;
   } outer_tag_t;
-
-  // ---- Job engine and error log (job engine section) ----
 
   // Error log sources
   typedef enum logic [3:0] {
@@ -290,8 +287,7 @@ package rsc_pkg;
   localparam int unsigned PAR_WORD_W = 16;
   localparam int unsigned PAR_BANK_W = 4;
 
-  // ---- Receive path configuration (receive path section) ----
-
+  // Receive channels
   localparam int unsigned NUM_CHANNELS = 2;
   localparam int unsigned CH_A = 0;
   localparam int unsigned CH_B = 1;
@@ -342,8 +338,7 @@ package rsc_pkg;
     logic [SYNC_LEAD_W-1:0] lead;
   } sync_event_t;
 
-  // ---- Register map (register file section) ----
-
+  // Register map
   typedef logic [APB_ADDR_W-1:0] reg_addr_t;
 
   // Identification
