@@ -4,16 +4,16 @@ interface rsc_frame_if
   import rsc_pkg::*;
 ();
 
-  // Store can take symbols: a frame is open or a buffer is free
+  // High while a frame is open or a buffer is free
   logic ready;
 
-  // Next symbol of the open frame; wr_first opens a frame of segment length w
+  // Next symbol of the open frame, with wr_first opening a frame of segment length w
   logic wr_en;
   logic wr_first;
   logic [W_W-1:0] wr_w;
   llr_t wr_llr;
 
-  // Queue a record; a frame record also closes the open frame
+  // Queue a record. A frame record also closes the open frame.
   logic rec_push;
   frame_rec_t rec;
 
