@@ -64,11 +64,11 @@ module rsc_axi_mgr
 
   // Bursts in flight per direction, counted from request until last beat or response
   localparam int unsigned MAX_OUTSTANDING = 2;
-  localparam int unsigned OUTST_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int unsigned OUTSTANDING_W = $clog2(MAX_OUTSTANDING + 1);
 
   // Two-entry skid FIFOs on the R and W channels
   localparam int unsigned FIFO_DEPTH = 2;
-  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
@@ -88,18 +88,46 @@ module rsc_axi_mgr
     WR_CLIENT_DMA = 1'b1
   } wr_client_e;
 
+  // Address beat in the port order of the AR and AW channels
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic [3:0]            cache;
+    logic [2:0]            prot;
+  } address_t;
+
+  // Build a client's address beat with the fixed burst attributes
+  function automatic address_t address_beat(logic [AXI_ID_W-1:0] id, logic [AXI_ADDR_W-1:0] addr,
+                                            logic [3:0] len);
+    address_t beat;
+    beat = '{
+        id: id,
+        addr: addr,
+        len: AXI_LEN_W'(len),
+        size: SIZE_8_BYTES,
+        burst: BURST_INCR,
+        cache: CACHE_NORMAL_NONBUF,
+        prot: PROT_DATA
+    };
+    return beat;
+  endfunction
+
   // Read address
-  logic [OUTST_W-1:0] rd_outstanding;
-  logic               rd_slot_free;
-  logic               ar_load;
-  logic               r_burst_end;
+  logic [OUTSTANDING_W-1:0] rd_outstanding;
+  logic                     rd_slot_free;
+  logic                     ar_load;
+  logic                     r_burst_end;
 
   // Descriptor fetches go first, they never overlap an encoder job
-  assign rd_slot_free      = !m_axi_arvalid && (rd_outstanding < OUTST_W'(MAX_OUTSTANDING));
+  assign rd_slot_free      = !m_axi_arvalid && (rd_outstanding < OUTSTANDING_W'(MAX_OUTSTANDING));
   assign desc_rd.req_ready = rd_slot_free;
   assign enc_rd.req_ready  = rd_slot_free && !desc_rd.req_valid;
   assign ar_load           = rd_slot_free && (desc_rd.req_valid || enc_rd.req_valid);
 
+  // Hold ARVALID until the handshake
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       m_axi_arvalid <= 1'b0;
@@ -110,30 +138,17 @@ module rsc_axi_mgr
     end
   end
 
-  // Load the fixed attributes with each request, so every output reads 0 in reset and the cycle after
+  // Load the fixed attributes with each request, so every output reads 0 in reset and in the
+  // cycle after it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axi_arid    <= '0;
-      m_axi_araddr  <= '0;
-      m_axi_arlen   <= '0;
-      m_axi_arsize  <= '0;
-      m_axi_arburst <= '0;
-      m_axi_arcache <= '0;
-      m_axi_arprot  <= '0;
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache,
+       m_axi_arprot} <= '0;
     end else if (ar_load) begin
-      m_axi_arsize  <= SIZE_8_BYTES;
-      m_axi_arburst <= BURST_INCR;
-      m_axi_arcache <= CACHE_NORMAL_NONBUF;
-      m_axi_arprot  <= PROT_DATA;
-      if (desc_rd.req_valid) begin
-        m_axi_arid   <= ID_DESC_RD;
-        m_axi_araddr <= desc_rd.req_addr;
-        m_axi_arlen  <= AXI_LEN_W'(desc_rd.req_len);
-      end else begin
-        m_axi_arid   <= ID_ENC_RD;
-        m_axi_araddr <= enc_rd.req_addr;
-        m_axi_arlen  <= AXI_LEN_W'(enc_rd.req_len);
-      end
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache,
+       m_axi_arprot} <= desc_rd.req_valid ?
+          address_beat(ID_DESC_RD, desc_rd.req_addr, desc_rd.req_len) :
+          address_beat(ID_ENC_RD, enc_rd.req_addr, enc_rd.req_len);
     end
   end
 
@@ -144,20 +159,20 @@ module rsc_axi_mgr
     if (!rst_n) begin
       rd_outstanding <= '0;
     end else begin
-      rd_outstanding <= rd_outstanding + OUTST_W'(ar_load) - OUTST_W'(r_burst_end);
+      rd_outstanding <= rd_outstanding + OUTSTANDING_W'(ar_load) - OUTSTANDING_W'(r_burst_end);
     end
   end
 
   // Read data
-  r_entry_t [FIFO_DEPTH-1:0] r_fifo;
-  logic                      r_wr_ptr;
-  logic                      r_rd_ptr;
-  logic     [FIFO_CNT_W-1:0] r_count;
-  logic     [FIFO_CNT_W-1:0] r_count_next;
-  logic                      r_push;
-  logic                      r_pop;
-  logic                      r_head_valid;
-  r_entry_t                  r_head;
+  r_entry_t [  FIFO_DEPTH-1:0] r_fifo;
+  logic                        r_wr_ptr;
+  logic                        r_rd_ptr;
+  logic     [FIFO_COUNT_W-1:0] r_count;
+  logic     [FIFO_COUNT_W-1:0] r_count_next;
+  logic                        r_push;
+  logic                        r_pop;
+  logic                        r_head_valid;
+  r_entry_t                    r_head;
 
   assign r_push       = m_axi_rvalid && m_axi_rready;
   assign r_head_valid = (r_count != '0);
@@ -192,7 +207,8 @@ module rsc_axi_mgr
   assign enc_rd.data_err   = (r_head.resp != AXI_RESP_OKAY);
   assign enc_rd.data_resp  = r_head.resp;
 
-  assign r_count_next      = r_count + FIFO_CNT_W'(r_push) - FIFO_CNT_W'(r_pop);
+  // Advance the read FIFO, ready only with a free entry
+  assign r_count_next      = r_count + FIFO_COUNT_W'(r_push) - FIFO_COUNT_W'(r_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,10 +220,11 @@ module rsc_axi_mgr
       r_count      <= r_count_next;
       r_wr_ptr     <= r_wr_ptr ^ r_push;
       r_rd_ptr     <= r_rd_ptr ^ r_pop;
-      m_axi_rready <= (r_count_next < FIFO_CNT_W'(FIFO_DEPTH));
+      m_axi_rready <= (r_count_next < FIFO_COUNT_W'(FIFO_DEPTH));
     end
   end
 
+  // Store the beat
   always_ff @(posedge clk) begin
     if (r_push) begin
       r_fifo[r_wr_ptr] <= '{
@@ -220,17 +237,18 @@ module rsc_axi_mgr
   end
 
   // Write address
-  logic [OUTST_W-1:0] wr_outstanding;
-  logic               wr_slot_free;
-  logic               aw_load;
-  logic               b_accept;
+  logic [OUTSTANDING_W-1:0] wr_outstanding;
+  logic                     wr_slot_free;
+  logic                     aw_load;
+  logic                     b_accept;
 
   // Completion writes go first, they only follow the last data write of a job
-  assign wr_slot_free     = !m_axi_awvalid && (wr_outstanding < OUTST_W'(MAX_OUTSTANDING));
+  assign wr_slot_free     = !m_axi_awvalid && (wr_outstanding < OUTSTANDING_W'(MAX_OUTSTANDING));
   assign cpl_wr.req_ready = wr_slot_free;
   assign dma_wr.req_ready = wr_slot_free && !cpl_wr.req_valid;
   assign aw_load          = wr_slot_free && (cpl_wr.req_valid || dma_wr.req_valid);
 
+  // Hold AWVALID until the handshake
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       m_axi_awvalid <= 1'b0;
@@ -241,29 +259,16 @@ module rsc_axi_mgr
     end
   end
 
+  // Load the write address like the read address
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axi_awid    <= '0;
-      m_axi_awaddr  <= '0;
-      m_axi_awlen   <= '0;
-      m_axi_awsize  <= '0;
-      m_axi_awburst <= '0;
-      m_axi_awcache <= '0;
-      m_axi_awprot  <= '0;
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache,
+       m_axi_awprot} <= '0;
     end else if (aw_load) begin
-      m_axi_awsize  <= SIZE_8_BYTES;
-      m_axi_awburst <= BURST_INCR;
-      m_axi_awcache <= CACHE_NORMAL_NONBUF;
-      m_axi_awprot  <= PROT_DATA;
-      if (cpl_wr.req_valid) begin
-        m_axi_awid   <= ID_CPL_WR;
-        m_axi_awaddr <= cpl_wr.req_addr;
-        m_axi_awlen  <= AXI_LEN_W'(cpl_wr.req_len);
-      end else begin
-        m_axi_awid   <= ID_DMA_WR;
-        m_axi_awaddr <= dma_wr.req_addr;
-        m_axi_awlen  <= AXI_LEN_W'(dma_wr.req_len);
-      end
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache,
+       m_axi_awprot} <= cpl_wr.req_valid ?
+          address_beat(ID_CPL_WR, cpl_wr.req_addr, cpl_wr.req_len) :
+          address_beat(ID_DMA_WR, dma_wr.req_addr, dma_wr.req_len);
     end
   end
 
@@ -274,27 +279,28 @@ module rsc_axi_mgr
     if (!rst_n) begin
       wr_outstanding <= '0;
     end else begin
-      wr_outstanding <= wr_outstanding + OUTST_W'(aw_load) - OUTST_W'(b_accept);
+      wr_outstanding <= wr_outstanding + OUTSTANDING_W'(aw_load) - OUTSTANDING_W'(b_accept);
     end
   end
 
   // Send write data in grant order because AXI4 has no write interleaving
-  wr_client_e [FIFO_DEPTH-1:0] order_fifo;
-  logic                        order_wr_ptr;
-  logic                        order_rd_ptr;
-  logic       [FIFO_CNT_W-1:0] order_count;
-  logic                        order_pop;
-  wr_client_e                  order_head;
+  wr_client_e [  FIFO_DEPTH-1:0] order_fifo;
+  logic                          order_wr_ptr;
+  logic                          order_rd_ptr;
+  logic       [FIFO_COUNT_W-1:0] order_count;
+  logic                          order_pop;
+  wr_client_e                    order_head;
 
   assign order_head = order_fifo[order_rd_ptr];
 
+  // Push the client of each write grant, pop at its last beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       order_count  <= '0;
       order_wr_ptr <= 1'b0;
       order_rd_ptr <= 1'b0;
     end else begin
-      order_count  <= order_count + FIFO_CNT_W'(aw_load) - FIFO_CNT_W'(order_pop);
+      order_count  <= order_count + FIFO_COUNT_W'(aw_load) - FIFO_COUNT_W'(order_pop);
       order_wr_ptr <= order_wr_ptr ^ aw_load;
       order_rd_ptr <= order_rd_ptr ^ order_pop;
     end
@@ -307,16 +313,16 @@ module rsc_axi_mgr
   end
 
   // Write data
-  w_entry_t [FIFO_DEPTH-1:0] w_fifo;
-  logic                      w_wr_ptr;
-  logic                      w_rd_ptr;
-  logic     [FIFO_CNT_W-1:0] w_count;
-  logic                      w_space;
-  logic                      w_push;
-  logic                      w_pop;
-  w_entry_t                  w_in;
+  w_entry_t [  FIFO_DEPTH-1:0] w_fifo;
+  logic                        w_wr_ptr;
+  logic                        w_rd_ptr;
+  logic     [FIFO_COUNT_W-1:0] w_count;
+  logic                        w_space;
+  logic                        w_push;
+  logic                        w_pop;
+  w_entry_t                    w_in;
 
-  assign w_space = (order_count != '0) && (w_count < FIFO_CNT_W'(FIFO_DEPTH));
+  assign w_space = (order_count != '0) && (w_count < FIFO_COUNT_W'(FIFO_DEPTH));
 
   // Take beats from the client at the head of the order
   always_comb begin
@@ -335,19 +341,21 @@ module rsc_axi_mgr
 
   assign order_pop    = w_push && w_in.last;
 
+  // Drive the W channel from the FIFO head
   assign m_axi_wvalid = (w_count != '0);
   assign m_axi_wdata  = w_fifo[w_rd_ptr].data;
   assign m_axi_wstrb  = w_fifo[w_rd_ptr].strb;
   assign m_axi_wlast  = w_fifo[w_rd_ptr].last;
   assign w_pop        = m_axi_wvalid && m_axi_wready;
 
+  // Advance the write FIFO
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w_count  <= '0;
       w_wr_ptr <= 1'b0;
       w_rd_ptr <= 1'b0;
     end else begin
-      w_count  <= w_count + FIFO_CNT_W'(w_push) - FIFO_CNT_W'(w_pop);
+      w_count  <= w_count + FIFO_COUNT_W'(w_push) - FIFO_COUNT_W'(w_pop);
       w_wr_ptr <= w_wr_ptr ^ w_push;
       w_rd_ptr <= w_rd_ptr ^ w_pop;
     end
@@ -366,6 +374,7 @@ module rsc_axi_mgr
   logic      [AXI_ID_W-1:0] b_id_q;
   axi_resp_e                b_resp_q;
 
+  // Register the response, always ready after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       m_axi_bready <= 1'b0;
