@@ -139,7 +139,7 @@ module rsc_job_engine
   logic          [            7:0]                 err_code_q;
   logic          [ AXI_ADDR_W-1:0]                 err_addr_q;
 
-  // Ring state
+  // Track ring occupancy
   assign sq_mask = RING_IDX_W'((32'(1) << ctl.sq_log2_size) - 32'(1));
   assign cq_mask = RING_IDX_W'((32'(1) << ctl.cq_log2_size) - 32'(1));
   assign sq_pending = ((ctl.sq_tail & sq_mask) != sq_head_q);
@@ -162,7 +162,7 @@ module rsc_job_engine
     ctl.cq_base[CPL_BYTES_LOG2-1:0]
   };
 
-  // Descriptor fields
+  // Unpack the descriptor and select its slot
   assign desc = descriptor_t'(desc_words);
   assign cfg.sel_slot = desc.slot;
   assign sel_cfg = cfg.slot_cfg;
@@ -192,11 +192,11 @@ module rsc_job_engine
     end
   end
 
-  // Frame record checks
+  // Check the head frame record
   assign frame_loss = frames.rec.loss;
   assign frame_match = (frames.rec.slot == job_slot) && (frames.rec.generation == job_der.generation);
 
-  // Abort window ends when the completion write starts
+  // Match an abort until the completion write starts
   assign abortable = (state == ST_FETCH_REQ) || (state == ST_FETCH_DATA) || (state == ST_CHECK) ||
       (state == ST_DERIVE_WAIT) || (state == ST_FRAME_WAIT) || (state == ST_RUN) ||
       (state == ST_FINISH);
@@ -226,7 +226,7 @@ module rsc_job_engine
     end
   end
 
-  // Control state
+  // Step the job through fetch, check, run and completion
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state          <= ST_IDLE;
@@ -423,7 +423,7 @@ module rsc_job_engine
     end
   end
 
-  // Descriptor words and ring addresses
+  // Capture descriptor words and entry addresses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       desc_words  <= '0;
@@ -442,7 +442,7 @@ module rsc_job_engine
     end
   end
 
-  // Latched job fields, loaded with the check
+  // Latch the job fields at the check
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_tag       <= '0;
@@ -480,7 +480,7 @@ module rsc_job_engine
     end
   end
 
-  // Completion entry
+  // Build the completion entry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cpl_entry <= '0;
@@ -501,7 +501,7 @@ module rsc_job_engine
     end
   end
 
-  // Error log address
+  // Pick the error log address
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_addr_q <= '0;
@@ -536,13 +536,13 @@ module rsc_job_engine
   assign frames.rec_pop = ((state == ST_FRAME_WAIT) && frames.rec_valid && (frame_loss || !frame_match)) ||
       ((state == ST_RUN) && !job_encode && dec.done);
 
-  // Descriptor read
+  // Request the descriptor read
   assign desc_rd.req_valid = (state == ST_FETCH_REQ);
   assign desc_rd.req_addr = desc_addr_q;
   assign desc_rd.req_len = 4'(DESC_BEATS - 1);
   assign desc_rd.data_ready = (state == ST_FETCH_DATA);
 
-  // Completion write
+  // Write the completion entry in two beats
   assign cpl_wr.req_valid = (state == ST_CPL_REQ);
   assign cpl_wr.req_addr = cpl_addr_q;
   assign cpl_wr.req_len = 4'(CPL_BEATS - 1);
@@ -551,7 +551,7 @@ module rsc_job_engine
   assign cpl_wr.data_strb = '1;
   assign cpl_wr.data_last = cpl_beat;
 
-  // Job dispatch, both units see the same latched fields
+  // Dispatch to one unit, both see the same latched fields
   assign dec.start = start_q && !job_encode;
   assign enc.start = start_q && job_encode;
   assign dec.stop = stop_q && !job_encode;
@@ -581,7 +581,7 @@ module rsc_job_engine
   assign enc.in_addr = job_in_addr;
   assign enc.frame = job_frame;
 
-  // Register file side
+  // Report to the register file
   assign cfg.job_active = (state != ST_IDLE);
   assign ctl.sq_head = sq_head_q;
   assign ctl.cq_tail = cq_tail_q;
