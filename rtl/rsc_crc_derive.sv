@@ -35,7 +35,7 @@ module rsc_crc_derive
     return ((column << 1) & mask) ^ (((column & top) != '0) ? poly : '0);
   endfunction
 
-  // Mask and top bit of the latched length
+  // Decode the length into a mask and top bit
   always_comb begin
     case (crc_len)
       CRC_16: begin
@@ -58,7 +58,7 @@ module rsc_crc_derive
     poly_masked = crc_poly & len_mask;
   end
 
-  // Eight columns of this step, from column 63 down
+  // Compute this step's eight columns, from column 63 down
   always_comb begin
     column_t column;
     column = (step == '0) ? poly_masked : xtime(chain, len_mask, top_bit, poly_masked);
