@@ -16,9 +16,9 @@ module rsc_slot_commit
 );
 
   localparam int unsigned LOG2_S = $clog2(S);
-  localparam int unsigned VAL_W = N_W + 1;
+  localparam int unsigned VALUE_W = N_W + 1;
   localparam int unsigned DIV_W = N_W;
-  localparam int unsigned DEN_W = 5;
+  localparam int unsigned DIVISOR_W = 5;
   localparam int unsigned LANE_W = (LOG2_S > 0) ? LOG2_S : 1;
   localparam int unsigned MUL_COUNT_W = $clog2(N_W + 1);
   localparam int unsigned DIV_COUNT_W = $clog2(DIV_W + 1);
@@ -27,7 +27,7 @@ module rsc_slot_commit
   localparam int unsigned WARMUP_INNER = 32;
   localparam int unsigned WARMUP_OUTER = 64;
 
-  typedef logic [VAL_W-1:0] value_t;
+  typedef logic [VALUE_W-1:0] value_t;
 
   typedef enum logic [4:0] {
     ST_IDLE,
@@ -75,6 +75,7 @@ module rsc_slot_commit
   logic pattern_ok;
   logic [5:0] crc_len_bits;
 
+  // Count the kept bits ahead of each step
   always_comb begin
     logic [COUNT_W-1:0] running;
     running = '0;
@@ -88,6 +89,7 @@ module rsc_slot_commit
     end
   end
 
+  // Decode the CRC length
   always_comb begin
     case (cfg.crc_len)
       CRC_16:  crc_len_bits = 6'd16;
@@ -121,10 +123,10 @@ module rsc_slot_commit
 
   // Restoring divider shared by the step and kept-bit divisions
   logic [DIV_W-1:0] div_quotient;
-  logic [DEN_W-1:0] div_remainder;
-  logic [DEN_W-1:0] div_divisor;
+  logic [DIVISOR_W-1:0] div_remainder;
+  logic [DIVISOR_W-1:0] div_divisor;
   logic [DIV_COUNT_W-1:0] div_count;
-  logic [DEN_W:0] div_trial;
+  logic [DIVISOR_W:0] div_trial;
 
   assign div_trial = {div_remainder, div_quotient[DIV_W-1]};
 
@@ -148,6 +150,13 @@ module rsc_slot_commit
   value_t convert_value;
   logic [BANK_W-1:0] convert_bank;
   logic [LANE_W-1:0] lane;
+  logic [N_W-1:0] lane_start;
+  logic coefficients_ok;
+
+  // Find lane t's start (tW - 32) mod N and check both coefficients against N
+  assign lane_start = (lane_base >= value_t'(WARMUP_INNER)) ?
+      N_W'(lane_base - value_t'(WARMUP_INNER)) : N_W'(lane_base + n_value - value_t'(WARMUP_INNER));
+  assign coefficients_ok = (value_t'(cfg.qpp_f1) < n_value) && (value_t'(cfg.qpp_f2) < n_value);
 
   // Position of a kept bit inside its period
   logic [COUNT_W-1:0] in_period;
@@ -175,7 +184,7 @@ module rsc_slot_commit
 
   assign read_bit = (lane_base >= value_t'(WARMUP_OUTER)) ? N_W'(lane_base - value_t'(WARMUP_OUTER)) : '0;
 
-  // Control and datapath
+  // Step the derivation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -208,12 +217,19 @@ module rsc_slot_commit
       if (div_count != '0) begin
         div_count <= div_count - 1'b1;
         if (div_trial >= {1'b0, div_divisor}) begin
-          div_remainder <= DEN_W'(div_trial - {1'b0, div_divisor});
+          div_remainder <= DIVISOR_W'(div_trial - {1'b0, div_divisor});
           div_quotient  <= {div_quotient[DIV_W-2:0], 1'b1};
         end else begin
-          div_remainder <= DEN_W'(div_trial);
+          div_remainder <= DIVISOR_W'(div_trial);
           div_quotient  <= {div_quotient[DIV_W-2:0], 1'b0};
         end
+      end
+
+      // Split a value into bank and offset by repeated subtraction of W
+      if ((state == ST_BANK_PI || state == ST_BANK_DELTA || state == ST_BANK_DD) &&
+          (convert_value >= w_value)) begin
+        convert_value <= convert_value - w_value;
+        convert_bank  <= convert_bank + 1'b1;
       end
 
       if (state == ST_MUL_V || state == ST_MUL_PI) begin
@@ -242,7 +258,7 @@ module rsc_slot_commit
           if (period_ok && k_in_range) begin
             div_quotient <= DIV_W'(cfg.k) + DIV_W'(TAIL_STEPS);
             div_remainder <= '0;
-            div_divisor <= DEN_W'(cfg.punct_period);
+            div_divisor <= DIVISOR_W'(cfg.punct_period);
             div_count <= DIV_COUNT_W'(DIV_W);
             state <= ST_DIV_STEPS;
           end else begin
@@ -268,10 +284,8 @@ module rsc_slot_commit
 
         // Skip everything else for a slot that no job can use
         ST_LEGAL: begin
-          derived.valid <= pattern_ok && (value_t'(cfg.qpp_f1) < n_value)
-              && (value_t'(cfg.qpp_f2) < n_value);
-          if (pattern_ok && (value_t'(cfg.qpp_f1) < n_value) && (value_t'(cfg.qpp_f2) < n_value)
-              && derived.s_divides_n) begin
+          derived.valid <= pattern_ok && coefficients_ok;
+          if (pattern_ok && coefficients_ok && derived.s_divides_n) begin
             state <= ST_ENC;
           end else begin
             state <= ST_DONE;
@@ -286,15 +300,9 @@ module rsc_slot_commit
           state <= ST_LANE;
         end
 
-        // Start of lane t at position (tW - 32) mod N
         ST_LANE: begin
-          if (lane_base >= value_t'(WARMUP_INNER)) begin
-            lane_pos <= N_W'(lane_base - value_t'(WARMUP_INNER));
-            mul_y <= N_W'(lane_base - value_t'(WARMUP_INNER));
-          end else begin
-            lane_pos <= N_W'(lane_base + n_value - value_t'(WARMUP_INNER));
-            mul_y <= N_W'(lane_base + n_value - value_t'(WARMUP_INNER));
-          end
+          lane_pos <= lane_start;
+          mul_y <= lane_start;
           mul_x <= value_t'(cfg.qpp_f2);
           mul_acc <= '0;
           mul_count <= '0;
@@ -334,12 +342,8 @@ module rsc_slot_commit
           state <= ST_BANK_PI;
         end
 
-        // Bank and offset by repeated subtraction of W
         ST_BANK_PI: begin
-          if (convert_value >= w_value) begin
-            convert_value <= convert_value - w_value;
-            convert_bank  <= convert_bank + 1'b1;
-          end else begin
+          if (convert_value < w_value) begin
             derived.qpp_bank_pi[lane] <= convert_bank;
             if (lane == '0) derived.qpp_off_pi <= W_W'(convert_value);
             convert_value <= delta_value;
@@ -349,10 +353,7 @@ module rsc_slot_commit
         end
 
         ST_BANK_DELTA: begin
-          if (convert_value >= w_value) begin
-            convert_value <= convert_value - w_value;
-            convert_bank  <= convert_bank + 1'b1;
-          end else begin
+          if (convert_value < w_value) begin
             derived.qpp_bank_delta[lane] <= convert_bank;
             if (lane == '0) derived.qpp_off_delta <= W_W'(convert_value);
             div_quotient <= read_bit;
@@ -401,10 +402,7 @@ module rsc_slot_commit
         end
 
         ST_BANK_DD: begin
-          if (convert_value >= w_value) begin
-            convert_value <= convert_value - w_value;
-            convert_bank  <= convert_bank + 1'b1;
-          end else begin
+          if (convert_value < w_value) begin
             derived.qpp_bank_dd <= convert_bank;
             derived.qpp_off_dd <= W_W'(convert_value);
             state <= ST_DONE;
