@@ -149,7 +149,7 @@ module rsc_regfile
   logic [LEVEL_W-1:0] log_level;
   logic [ERR_DROP_W-1:0] log_dropped;
 
-  // Address decode of the setup phase
+  // Address decode
   sel_e sel;
   logic mapped;
   logic writable;
@@ -160,6 +160,7 @@ module rsc_regfile
   logic [COUNTER_INDEX_W-1:0] sel_counter;
   logic [APB_ADDR_W-1:0] slot_offset;
 
+  // Decode the address of the setup phase
   always_comb begin
     sel = SEL_NONE;
     sel_slot = SLOT_INDEX_W'(apb_paddr[7:6]);
@@ -236,7 +237,7 @@ module rsc_regfile
     end
   end
 
-  // Access rules
+  // Apply the access rules
   always_comb begin
     mapped = (sel != SEL_NONE);
     writable = !(sel inside {SEL_ID, SEL_STATUS, SEL_SQ_HEAD, SEL_CQ_TAIL, SEL_SLOT_STATUS,
@@ -268,11 +269,12 @@ module rsc_regfile
     endcase
   end
 
-  // Read data of the setup phase
+  // Read data
   logic [APB_DATA_W-1:0] read_value;
   slot_cfg_t shadow_sel;
   edge_t row_sel;
 
+  // Select the read data
   always_comb begin
     shadow_sel = slot_shadow[sel_slot];
     row_sel = (sel == SEL_EDGE_INNER) ? inner_rows[sel_row] : outer_rows[sel_row];
@@ -366,7 +368,7 @@ module rsc_regfile
     endcase
   end
 
-  // Capture decode, response and read data in the setup phase
+  // APB phases
   logic setup;
   logic access;
   logic error_next;
@@ -379,6 +381,8 @@ module rsc_regfile
 
   assign setup = apb_psel && !apb_penable;
   assign access = apb_psel && apb_penable;
+
+  // Capture decode, response and read data in the setup phase
   assign error_next = !mapped || (apb_paddr[1:0] != 2'b00)
       || (apb_pwrite && (!writable || (apb_pstrb != 4'hF) || blocked || value_bad));
 
@@ -404,35 +408,39 @@ module rsc_regfile
   assign apb_pready  = rst_n;
   assign apb_pslverr = access && error_q;
 
-  // Write strobes of the access phase
+  // Access phase writes
   logic write;
   logic [APB_DATA_W-1:0] wdata;
 
   assign write = access && apb_pwrite && !error_q;
   assign wdata = apb_pwdata;
 
+  // Write to one register in the access phase
   function automatic logic hit(sel_e which);
     return write && (sel_q == which);
   endfunction
 
+  // Start a waiting commit and decode the command writes
   assign commit_start = !commit_running && (slot_request != '0);
   assign outer_start = hit(SEL_TABLE_COMMIT) && wdata[0];
   assign inner_start = hit(SEL_TABLE_COMMIT) && wdata[1];
   assign log_pop = hit(SEL_ERR_POP) && wdata[ERR_POP_POP];
   assign log_clear_dropped = hit(SEL_ERR_POP) && wdata[ERR_POP_CLEAR_DROPPED];
 
+  // Clear the counter written
   always_comb begin
     counter_clear = '0;
     if (hit(SEL_STAT)) counter_clear[counter_q] = 1'b1;
   end
 
+  // Mark slots with a commit waiting or running
   always_comb begin
     for (int n = 0; n < SLOTS; n++) begin
       slot_busy[n] = slot_request[n] || (commit_running && (commit_slot == SLOT_INDEX_W'(n)));
     end
   end
 
-  // Control, ring and receive path registers
+  // Write the control, ring and receive path registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctrl_enable <= 1'b0;
@@ -485,11 +493,12 @@ module rsc_regfile
     end
   end
 
-  // Abort and halt release pulses
+  // Abort and halt release
   logic abort_pulse;
   logic [RING_INDEX_W-1:0] abort_index;
   logic halt_clear_pulse;
 
+  // Register the abort and halt release pulses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abort_pulse <= 1'b0;
@@ -502,11 +511,12 @@ module rsc_regfile
     end
   end
 
-  // Interrupt status, set wins over clear
+  // Interrupts
   logic halted_q;
   logic irq_q;
   logic [NUM_IRQ-1:0] irq_events;
 
+  // Collect the interrupt events
   always_comb begin
     irq_events = '0;
     irq_events[IRQ_CPL] = job.cpl_event;
@@ -516,6 +526,7 @@ module rsc_regfile
     irq_events[IRQ_PARITY] = job.err_valid && (job.err_source == ERR_SRC_PARITY);
   end
 
+  // Update the status, a set wins over a clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status <= '0;
@@ -531,7 +542,7 @@ module rsc_regfile
 
   assign irq = irq_q && rst_n;
 
-  // Slot shadows
+  // Write the slot shadows
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_shadow <= '0;
@@ -552,11 +563,12 @@ module rsc_regfile
     end
   end
 
-  // Slot commits, one engine taking requests lowest slot first
+  // Slot commits
   logic [SLOT_INDEX_W-1:0] next_slot;
   slot_cfg_t commit_cfg;
   logic [CRC_MAX_W-1:0] poly_mask;
 
+  // Pick the lowest waiting slot and mask its polynomial
   always_comb begin
     next_slot = '0;
     for (int n = SLOTS - 1; n >= 0; n--) begin
@@ -571,6 +583,7 @@ module rsc_regfile
     endcase
   end
 
+  // Queue commit requests and copy each result into the active slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_request <= '0;
@@ -620,7 +633,7 @@ module rsc_regfile
       .derived(commit_result)
   );
 
-  // Edge table shadows
+  // Write the edge table shadows
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outer_rows <= '0;
@@ -637,7 +650,7 @@ module rsc_regfile
     end
   end
 
-  // Table commits, applied only between jobs
+  // Commit the tables, applied only between jobs
   rsc_trellis_commit #(
       .INNER(1'b0)
   ) u_outer_commit (
@@ -721,7 +734,7 @@ module rsc_regfile
     end
   end
 
-  // Active configuration to the datapath
+  // Drive the active configuration
   assign cfg.enable = ctrl_enable;
   assign cfg.slot_committed = job_slot_ok && slot_committed[job_slot_index];
   assign cfg.slot_cfg = slot_active[job_slot_index];
@@ -730,7 +743,7 @@ module rsc_regfile
   assign cfg.trellis_inner = trellis_inner;
   assign job_active = cfg.job_active;
 
-  // Ring registers to the job engine
+  // Drive the ring registers
   assign job.sq_base = {sq_base_hi, sq_base_lo, SQ_BASE_ALIGN'(0)};
   assign job.sq_log2_size = sq_log2;
   assign job.sq_tail = sq_tail;
@@ -741,7 +754,7 @@ module rsc_regfile
   assign job.abort_index = abort_index;
   assign job.halt_clear = halt_clear_pulse;
 
-  // Receive path configuration, registered
+  // Register the receive path configuration
   logic [SLOT_INDEX_W-1:0] rx_index;
 
   assign rx_index = SLOT_INDEX_W'(rx_slot);
