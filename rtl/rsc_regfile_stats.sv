@@ -48,7 +48,7 @@ module rsc_regfile_stats
   localparam int unsigned PTR_W = $clog2(ERR_LOG_DEPTH);
   localparam int unsigned LEVEL_W = $clog2(ERR_LOG_DEPTH + 1);
 
-  // Register the incoming events
+  // Event registers
   logic cpl_q;
   logic [7:0] status_q;
   logic [ITER_W-1:0] iters_q;
@@ -61,6 +61,7 @@ module rsc_regfile_stats
   logic [31:0] tag_q;
   logic [AXI_ADDR_W-1:0] addr_q;
 
+  // Register the incoming events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cpl_q <= 1'b0;
@@ -89,9 +90,10 @@ module rsc_regfile_stats
     end
   end
 
-  // Increment of each counter
+  // Counter increments
   logic [NUM_COUNTERS-1:0][ITER_W-1:0] increment;
 
+  // Pick each counter's increment
   always_comb begin
     increment = '0;
     for (int i = 0; i < NUM_STATUS; i++) begin
@@ -104,7 +106,7 @@ module rsc_regfile_stats
     increment[COUNTER_DESKEWS] = ITER_W'(deskew_q);
   end
 
-  // Saturating counters. A clear in the same clock as an event keeps the event.
+  // Count with saturation. A clear in the same clock as an event keeps the event.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       counters <= '0;
@@ -139,6 +141,7 @@ module rsc_regfile_stats
   assign do_push = err_q && ((level != LEVEL_W'(ERR_LOG_DEPTH)) || do_pop);
   assign drop = err_q && !do_push;
 
+  // Push, pop and count the dropped entries
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entries <= '0;
@@ -159,7 +162,7 @@ module rsc_regfile_stats
     end
   end
 
-  // Oldest entry, zero while empty
+  // Show the oldest entry, zero while empty
   always_comb begin
     err_entry_t head;
     head = (level != '0) ? entries[read_ptr] : '0;
