@@ -90,6 +90,7 @@ module rsc_trellis_commit
   logic [STATE_W-1:0] impulse_low;
   logic [STATE_W-1:0] impulse_next;
 
+  // Step the impulse walk
   always_comb begin
     impulse_msb   = impulse_state[nu_latched-1];
     impulse_input = (impulse_step == '0);
@@ -100,6 +101,7 @@ module rsc_trellis_commit
     impulse_late  = (impulse_step >> nu_latched) != '0;
   end
 
+  // Decode the current edge against the latched nu
   always_comb begin
     current = edges[edge_index];
     nu_ok = (nu_latched >= NU_W'(1)) && (nu_latched <= NU_W'(NU_MAX));
@@ -144,7 +146,7 @@ module rsc_trellis_commit
     end
   end
 
-  // Degree, distance, numbering and label passes, one edge per clock
+  // Run the degree, distance, numbering and label passes, one edge per clock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
