@@ -20,7 +20,7 @@ module rsc_sync_align
     output logic                                           ev_deskew
 );
 
-  localparam int unsigned WIN_W = $clog2(SYNC_WINDOW) + 2;
+  localparam int unsigned WINDOW_W = $clog2(SYNC_WINDOW) + 2;
   localparam int unsigned DELAY_SUM_W = DESKEW_W + 2;
 
   // Steps between a channel's correlator output and the combined one, beyond the delay
@@ -29,19 +29,19 @@ module rsc_sync_align
   // Offset, below the marker hit, of the step before the marker's first symbol reaches the tap
   localparam int unsigned FLIP_LAG = SYNC_CORR_STAGES + MARKER_LEN + CHANNEL_LEAD;
 
-  typedef logic signed [WIN_W-1:0] win_t;
+  typedef logic signed [WINDOW_W-1:0] window_t;
   typedef logic signed [DELAY_SUM_W-1:0] delay_sum_t;
 
   logic signed [SYNC_CORR_W-1:0] corr[NUM_CHANNELS];
   sync_offset_t chan_offset[NUM_CHANNELS];
-  logic [SYNC_THRESH_W-1:0] mag[NUM_CHANNELS];
+  logic [SYNC_THRESH_W-1:0] magnitude[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] in_window;
   logic [NUM_CHANNELS-1:0] hit;
   logic [NUM_CHANNELS-1:0] take;
 
   logic [NUM_CHANNELS-1:0] found_q;
-  logic [SYNC_THRESH_W-1:0] best_mag_q[NUM_CHANNELS];
-  win_t best_offset_q[NUM_CHANNELS];
+  logic [SYNC_THRESH_W-1:0] best_magnitude_q[NUM_CHANNELS];
+  window_t best_offset_q[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] best_polarity_q;
 
   logic [DESKEW_W-1:0] delay_min;
@@ -69,12 +69,12 @@ module rsc_sync_align
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       chan_offset[c] = offset + sync_offset_t'(delay[c]) + sync_offset_t'(CHANNEL_LEAD);
-      mag[c] = SYNC_THRESH_W'(corr[c] < 0 ? -corr[c] : corr[c]);
+      magnitude[c] = SYNC_THRESH_W'(corr[c] < 0 ? -corr[c] : corr[c]);
       in_window[c] = tracking && !decided &&
           (chan_offset[c] >= -sync_offset_t'(SYNC_WINDOW)) &&
           (chan_offset[c] <= sync_offset_t'(SYNC_WINDOW));
-      hit[c] = primed && ch_enable[c] && (mag[c] >= thresh);
-      take[c] = in_window[c] && hit[c] && (!found_q[c] || (mag[c] > best_mag_q[c]));
+      hit[c] = primed && ch_enable[c] && (magnitude[c] >= thresh);
+      take[c] = in_window[c] && hit[c] && (!found_q[c] || (magnitude[c] > best_magnitude_q[c]));
     end
   end
 
@@ -92,7 +92,7 @@ module rsc_sync_align
     target_lo = (target[CH_A] < target[CH_B]) ? target[CH_A] : target[CH_B];
     target_hi = (target[CH_A] < target[CH_B]) ? target[CH_B] : target[CH_A];
 
-    // Shift both when one leaves the range; the combined stream then slips by the shift
+    // Shift both when one leaves the range. The combined stream then slips by the shift.
     if (target_lo < delay_sum_t'(DESKEW_MIN)) begin
       shift = delay_sum_t'(DESKEW_MIN) - target_lo;
     end else if (target_hi > delay_sum_t'(DESKEW_MAX)) begin
@@ -143,7 +143,7 @@ module rsc_sync_align
       found_q <= '0;
       best_polarity_q <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        best_mag_q[c] <= '0;
+        best_magnitude_q[c] <= '0;
         best_offset_q[c] <= '0;
       end
     end else if (!tracking || apply) begin
@@ -152,17 +152,17 @@ module rsc_sync_align
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (take[c]) begin
           found_q[c] <= 1'b1;
-          best_mag_q[c] <= mag[c];
-          best_offset_q[c] <= win_t'(chan_offset[c]);
+          best_magnitude_q[c] <= magnitude[c];
+          best_offset_q[c] <= window_t'(chan_offset[c]);
           best_polarity_q[c] <= corr[c][SYNC_CORR_W-1];
         end
       end
     end
   end
 
-  // Apply the new delays one clock after the decision
-  // A polarity change waits until the marker's first symbol reaches the tap, because the tap
-  // still carries the end of the previous frame, which must keep its own polarity.
+  // Apply the new delays one clock after the decision. A polarity change waits until the
+  // marker's first symbol reaches the tap, because the tap still carries the end of the
+  // previous frame, which must keep its own polarity.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       decided <= 1'b0;

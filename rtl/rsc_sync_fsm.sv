@@ -29,7 +29,7 @@ module rsc_sync_fsm
     output logic                             ev_inverted
 );
 
-  logic [SYNC_THRESH_W-1:0] mag;
+  logic [SYNC_THRESH_W-1:0] magnitude;
   logic [SYNC_THRESH_W-1:0] thresh;
   logic hit;
   logic slot_ok;
@@ -42,7 +42,7 @@ module rsc_sync_fsm
 
   logic window_open;
   logic found_q;
-  logic [SYNC_THRESH_W-1:0] best_mag_q;
+  logic [SYNC_THRESH_W-1:0] best_magnitude_q;
   sync_offset_t best_offset_q;
   logic best_polarity_q;
   logic [SYNC_MISS_W-1:0] misses;
@@ -58,9 +58,9 @@ module rsc_sync_fsm
   assign slot_ok = rx_slot_valid && (rx_n != '0);
 
   // Compare this sample against the threshold of the state
-  assign mag = SYNC_THRESH_W'(corr < 0 ? -corr : corr);
+  assign magnitude = SYNC_THRESH_W'(corr < 0 ? -corr : corr);
   assign thresh = tracking ? thresh_track : thresh_acquire;
-  assign hit = primed && (mag >= thresh);
+  assign hit = primed && (magnitude >= thresh);
 
   // Open a search window on the first hit, else look around the expected marker
   assign opening = (state == SYNC_SEARCH) && !window_open && hit && slot_ok;
@@ -70,7 +70,7 @@ module rsc_sync_fsm
   assign window_end = in_window && (sample_offset == sync_offset_t'(SYNC_WINDOW));
 
   // Keep the strongest hit of the window, the earliest on a tie
-  assign take = in_window && hit && (!found_q || (mag > best_mag_q));
+  assign take = in_window && hit && (!found_q || (magnitude > best_magnitude_q));
   assign found_d = found_q || take;
   assign best_offset_d = take ? sample_offset : best_offset_q;
   assign best_polarity_d = take ? corr[SYNC_CORR_W-1] : best_polarity_q;
@@ -124,7 +124,7 @@ module rsc_sync_fsm
       offset <= '0;
       window_open <= 1'b0;
       found_q <= 1'b0;
-      best_mag_q <= '0;
+      best_magnitude_q <= '0;
       best_offset_q <= '0;
       best_polarity_q <= 1'b0;
       misses <= '0;
@@ -141,7 +141,7 @@ module rsc_sync_fsm
       if (step) begin
         offset <= sample_offset + sync_offset_t'(1);
         if (take) begin
-          best_mag_q <= mag;
+          best_magnitude_q <= magnitude;
         end
         found_q <= found_d;
         best_offset_q <= best_offset_d;
