@@ -48,6 +48,7 @@ module rsc_frame_sync
   assign step = sym.step;
   assign sym.ready = frame.ready && !busy;
 
+  // Count symbols until the correlators hold received data
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prime_count <= '0;
@@ -80,6 +81,7 @@ module rsc_frame_sync
 
     assign product[c] = chan_sym[c] * $signed({1'b0, cfg.ch_weight[c]});
 
+    // Register the weighted symbol
     always_ff @(posedge clk) begin
       if (step) begin
         product_q[c] <= product[c];

@@ -63,12 +63,14 @@ module rsc_ingress
     end
   end
 
+  // Store the pair
   always_ff @(posedge clk) begin
     if (take) begin
       slot_sym[wr_ptr] <= pair_in;
     end
   end
 
+  // Present the oldest pair
   assign sym.step = pop;
   assign sym.sym  = slot_sym[rd_ptr];
 

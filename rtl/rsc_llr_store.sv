@@ -179,6 +179,7 @@ module rsc_llr_store
     end
   end
 
+  // Find the lowest bank with a parity error
   always_comb begin
     bank_err = read_q ? parity_err[rd_buf_q] : '0;
     err_bank = '0;

@@ -45,7 +45,7 @@ module rsc_sync_writer
   assign reached = step && pending && (held.lead == '0);
   assign busy = (state == WR_PAD) || (state == WR_LOSS);
 
-  // Records of the closing frame and of a loss
+  // Build the records of the closing frame and of a loss
   always_comb begin
     close_rec = '0;
     close_rec.slot = capture_slot;
