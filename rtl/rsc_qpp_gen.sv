@@ -67,6 +67,7 @@ module rsc_qpp_gen
 
   // Lanes above S and bank bits above LANE_W are not used by the small build
   logic unused_start;
+
   assign unused_start = ^{start_bank_pi, start_bank_delta, bank_dd};
 
 endmodule
