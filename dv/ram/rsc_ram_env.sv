@@ -126,8 +126,9 @@ module rsc_ram_env #(
     end
   endtask
 
+  // Drive random write fields while idle, which must not reach the array without req
   task automatic idle();
-    step(1'b0, 1'b0, 0, '0, '0, '0);
+    step(1'b0, draw(2) != 0, draw(DEPTH), random_word(), random_mask(), '0);
   endtask
 
   task automatic write_word(input int unsigned address, input logic [WIDTH-1:0] data,
