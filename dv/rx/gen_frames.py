@@ -24,6 +24,12 @@ RATE = 0.5
 SLIP_EBN0_DB = 2.02
 SLIP_TRIALS = 1000
 
+# Combined correlation of a noiseless marker at q_scale 8 and weights of 8, 64 symbols of 16
+EXACT_MARKER_CORR = 1024
+
+# Per-channel symbol step of a marker laid over its copy one symbol later
+TIE_AMPLITUDE = 8
+
 DEFAULTS = {
     "k": 64,
     "frames": 8,
@@ -41,6 +47,9 @@ DEFAULTS = {
     "slips": [],
     "invert_from": (None, None),
     "bad_markers": [],
+    "tie_both": [],
+    "tie_a": [],
+    "parity": None,
     "consumer_delay": 0,
     "consumer_jitter": 0,
     "reset_frame": None,
@@ -75,6 +84,13 @@ def case_params(name, rng):
         p.update(frames=8, consumer_delay=1500, gap=(5, 5))
     elif name == "rx_swap":
         p.update(frames=12, consumer_delay=200, consumer_jitter=120)
+    elif name == "rx_tie":
+        p.update(frames=10, tie_both=[3, 6], tie_a=[4, 8])
+    elif name == "rx_invert_exact":
+        p.update(frames=8, invert_from=(None, 3), ebn0=40.0, thr_acq=EXACT_MARKER_CORR,
+                 thr_track=EXACT_MARKER_CORR, thr_chan=EXACT_MARKER_CORR // 2)
+    elif name == "rx_parity":
+        p.update(frames=6, parity=(2, 5))
     elif name == "rx_reset":
         p.update(frames=8, reset_frame=3)
     elif name == "sync_slip":
@@ -169,6 +185,13 @@ def build(p, seed, out_dir, s):
             analog[first:] = -analog[first:]
         symbols = channel.quantise(analog, p["q_scale"])
         erased = rng.random(length) < p["erase"]
+
+        # Sum the marker with its copy one symbol later, so the correlation ties at offsets 0 and 1
+        signs = channel.modulate(marker).astype(np.int64)
+        smeared = TIE_AMPLITUDE * (np.append(signs, 0) + np.insert(signs, 0, 0))
+        for f in p["tie_both"] + (p["tie_a"] if c == 0 else []):
+            symbols[starts[f]:starts[f] + MARKER_LEN + 1] = smeared
+            erased[starts[f]:starts[f] + MARKER_LEN + 1] = False
         streams.append(Stream(symbols, erased))
 
     # Slips inside a frame's data, dropping or inserting symbols
@@ -340,6 +363,8 @@ def write_case(name, p, records, info, out_dir, rng):
         ("generation", p["generation"]), ("consumer_delay", p["consumer_delay"]),
         ("consumer_jitter", p["consumer_jitter"]), ("reset_at", reset_at), ("trials", p["trials"]),
         ("pause", p["pause"]),
+        ("parity_record", 0xFFFFFFFF if p["parity"] is None else p["parity"][0]),
+        ("parity_word", 0 if p["parity"] is None else p["parity"][1]),
         ("records", len(records)), ("symbols", len(streams[0].sym)),
     ]
     with open(os.path.join(out_dir, "cfg.txt"), "w") as handle:

@@ -78,6 +78,8 @@ module rsc_rx_tb
   int unsigned p_symbols;
   int unsigned p_enable;
   int unsigned p_pause;
+  int unsigned p_parity_record;
+  int unsigned p_parity_word;
   bit paused;
   int unsigned pause_checks;
 
@@ -115,6 +117,10 @@ module rsc_rx_tb
   int unsigned garbage;
   int unsigned exp_flywheel_events;
   int unsigned exp_loss_events;
+  int unsigned exp_overflow_events;
+  int unsigned overflow_events;
+  bit holding_q;
+  int unsigned parity_reads;
 
   function automatic void fail(string message);
     errors++;
@@ -169,6 +175,8 @@ module rsc_rx_tb
         "records": p_records = value;
         "symbols": p_symbols = value;
         "pause": p_pause = value;
+        "parity_record": p_parity_record = value;
+        "parity_word": p_parity_word = value;
         default: $fatal(1, "unknown key %s in cfg.txt", key);
       endcase
     end
@@ -330,12 +338,62 @@ module rsc_rx_tb
     end
   endfunction
 
+  // Parity bits to flip in the stored frame: two banks of one word, then the upper bank alone
+  // three words later, so the lowest bank must win and a lone upper bank must be named
+  localparam int unsigned PARITY_LOW_BANK = S / 2 - 1;
+  localparam int unsigned PARITY_HIGH_BANK = S - 1;
+  localparam int unsigned PARITY_SECOND_WORD = 3;
+
+  event flip_now;
+  int unsigned flip_buffer;
+  int unsigned flip_word;
+  logic [S-1:0] flip_banks;
+
+  // Flip from inside the generate loop, so each call reaches its own bank instance
+  for (genvar b = 0; b < 2; b++) begin : g_flip_buffer
+    for (genvar t = 0; t < S; t++) begin : g_flip_bank
+      always @(flip_now) begin
+        if (flip_buffer == b && flip_banks[t]) begin
+          u_llr_store.g_buf[b].g_bank[t].u_ram.flip_bit(flip_word, LLR_W);
+        end
+      end
+    end
+  end
+
+  task automatic flip_parity(int unsigned buffer, int unsigned word, logic [S-1:0] banks);
+    $display("[%0t] flipping the parity bit of word %0d in buffer %0d, banks %b", $time, word,
+             buffer, banks);
+    flip_buffer = buffer;
+    flip_word = word;
+    flip_banks = banks;
+    ->flip_now;
+
+    // Let every macro take this flip before the next, as each passes its flips through one event
+    #1;
+  endtask
+
+  // Parity result expected with word j of the frame being read
+  function automatic void expect_parity(bit corrupted, int unsigned j);
+    int unsigned want_bank;
+    bit want_err;
+    want_err = corrupted && (j == p_parity_word || j == p_parity_word + PARITY_SECOND_WORD);
+    want_bank = (j == p_parity_word) ? PARITY_LOW_BANK : PARITY_HIGH_BANK;
+    if (want_err) parity_reads++;
+    if (rd.rd_parity_err !== want_err) begin
+      fail($sformatf("word %0d: rd_parity_err %b, expected %b", j, rd.rd_parity_err, want_err));
+    end else if (want_err && int'(rd.rd_err_bank) != want_bank) begin
+      fail($sformatf("word %0d: parity error names bank %0d, expected %0d", j, rd.rd_err_bank,
+                     want_bank));
+    end
+  endfunction
+
   // Decoder-side consumer: wait, read the whole head frame, release it
   task automatic consume();
     frame_rec_t rec;
     llr_t got[$];
     int unsigned wait_cycles;
     logic signed [15:0] slip;
+    bit corrupted;
     forever begin
       @(negedge clk);
       if (!rst_n || !rd.rec_valid) continue;
@@ -345,11 +403,20 @@ module rsc_rx_tb
       if (!rst_n) continue;
       got.delete();
       for (int i = 0; i < p_n; i++) got.push_back('0);
+
+      // Corrupt the parity of the chosen frame before it is read
+      corrupted = !rec.loss && !resetting && armed && received == p_parity_record;
+      if (corrupted) begin
+        flip_parity(rd.rec_buffer, p_parity_word,
+                    (S'(1) << PARITY_LOW_BANK) | (S'(1) << PARITY_HIGH_BANK));
+        flip_parity(rd.rec_buffer, p_parity_word + PARITY_SECOND_WORD, S'(1) << PARITY_HIGH_BANK);
+      end
+
       if (!rec.loss) begin
         for (int j = 0; j <= p_w + 1 && rst_n; j++) begin
           if (j > 1) begin
             if (!rd.rd_valid) fail("read data not valid two clocks after the request");
-            if (rd.rd_parity_err) fail($sformatf("parity error in bank %0d", rd.rd_err_bank));
+            expect_parity(corrupted, j - 2);
             for (int t = 0; t < S; t++) got[t*p_w+j-2] = rd.rd_llr[t];
           end
           rd.rd_en = (j < p_w);
@@ -443,6 +510,11 @@ module rsc_rx_tb
     ev_count[4] += int'(cfg.ev_inverted);
     ev_count[5] += int'(cfg.ev_deskew);
     ev_count[6] += int'(cfg.ev_overflow);
+
+    // Count every start of a hold-back of the symbol stream
+    if (rst_n && cfg.rx_enable && !sym.ready && !holding_q) exp_overflow_events++;
+    if (rst_n && cfg.ev_overflow) overflow_events++;
+    holding_q <= rst_n && cfg.rx_enable && !sym.ready;
   end
 
   // Report the slip trials
@@ -501,6 +573,12 @@ module rsc_rx_tb
     paused = 1'b0;
     pause_checks = 0;
     p_pause = 0;
+    p_parity_record = 32'hFFFF_FFFF;
+    p_parity_word = 0;
+    exp_overflow_events = 0;
+    overflow_events = 0;
+    holding_q = 1'b0;
+    parity_reads = 0;
     load_case();
     armed = (p_reset_at == 32'hFFFF_FFFF);
     max_cycles = p_symbols * 6 + (p_delay + p_jitter + p_n) * (exp_loss.size() + 4) + 100000;
@@ -548,6 +626,11 @@ module rsc_rx_tb
     if (p_delay >= 1000 && ev_count[6] == 0) fail("the store never applied back-pressure");
     if (p_jitter != 0 && straddle_cycles == 0) fail("no marker straddled a buffer swap");
     if (p_pause != 0 && pause_checks == 0) fail("the receive path was never disabled");
+    if (p_parity_record != 32'hFFFF_FFFF && parity_reads != 2)
+      fail($sformatf("%0d reads with a parity error, expected 2", parity_reads));
+    if (overflow_events != exp_overflow_events)
+      fail($sformatf("%0d overflow events, expected %0d starts of a hold-back", overflow_events,
+                     exp_overflow_events));
     if (p_trials != 0) begin
       good = trial_result();
       $display(
