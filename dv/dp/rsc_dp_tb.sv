@@ -16,6 +16,7 @@ module rsc_dp_tb;
   localparam int unsigned ERR_BUFFER_LSB = 20;
   localparam int unsigned DEC_FLIP_WORD = 1;
   localparam int unsigned PASS_FLIP_WORD = 3;
+  localparam int unsigned I2O_FLIP_WORD = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -40,11 +41,16 @@ module rsc_dp_tb;
   string dir;
   int unsigned seed = 1;
   int flip_iteration = 0;
+  int flip_lane = 0;
   int bus_error_beat = -1;
   int abort_cycle = -1;
   int abort_iteration = 0;
   int abort_delay = 0;
   int dec_flip_iteration = 0;
+  bit dec_flip_other = 1'b0;
+  int i2o_flip_iteration = 0;
+  int expect_iters = -1;
+  int data_ready_period = 0;
   int pass_abort_delay = -1;
   bit pass_flip = 1'b0;
   bit kill_parity = 1'b0;
@@ -216,7 +222,10 @@ module rsc_dp_tb;
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     dma.req_ready <= ($urandom_range(3) != 0);
-    dma.data_ready <= ($urandom_range(3) != 0);
+
+    // Accept write data in three clocks of four, or once a period on average when asked
+    dma.data_ready <= (data_ready_period > 0) ? ($urandom_range(data_ready_period - 1) == 0) :
+        ($urandom_range(3) != 0);
   end
 
   always @(posedge clk) begin
@@ -450,12 +459,12 @@ module rsc_dp_tb;
     end
   end
 
-  // Flip one stored E_o2i bit once the inner half of the chosen iteration starts
+  // Flip one stored E_o2i bit of the chosen lane once the inner half of the chosen iteration starts
   always @(posedge clk) begin
     if (rst_n && flip_iteration > 0 && dut.inner_start && dut.u_iter_ctrl.iteration == flip_iteration)
         begin
-      $display("[%0t] flipping a bit of E_o2i bank 0 word 0", $time);
-      dut.u_e_o2i.g_bank[0].u_ram.flip_bit(0, 0);
+      $display("[%0t] flipping a bit of E_o2i bank 0 word 0 lane %0d", $time, flip_lane);
+      dut.u_e_o2i.g_bank[0].u_ram.flip_bit(0, flip_lane * LLR_W);
       exp_err_mem = MEM_EXT_O2I;
       exp_err_addr = '0;
       flip_iteration = 0;
@@ -582,12 +591,13 @@ module rsc_dp_tb;
     end
   end
 
-  // Flip a decision bit of the last bank once its outer half has written it
+  // Flip a decision bit of the last bank once its outer half has written it, or of the other
+  // buffer, which the pass reads to compare
   always @(posedge clk) begin
     if (rst_n && dec_flip_iteration > 0 && dut.pass_start &&
         int'(dut.u_iter_ctrl.pass_iteration) == dec_flip_iteration) begin
       int buffer;
-      buffer = dec_flip_iteration % 2;
+      buffer = (dec_flip_iteration + int'(dec_flip_other)) % 2;
       $display("[%0t] flipping a bit of decision buffer %0d bank %0d word %0d", $time, buffer,
                S - 1, DEC_FLIP_WORD);
       if (buffer == 0) begin
@@ -599,6 +609,24 @@ module rsc_dp_tb;
       exp_err_addr = (AXI_ADDR_W'(buffer) << ERR_BUFFER_LSB) |
           (AXI_ADDR_W'(S - 1) << ERR_BANK_LSB) | AXI_ADDR_W'(DEC_FLIP_WORD);
       dec_flip_iteration = 0;
+    end
+  end
+
+  // Flip the upper value of two E_i2o pairs in a row of bank 0 when the outer half of the chosen
+  // iteration starts. The reader takes both as whole pairs, and the first one must be named.
+  always @(posedge clk) begin
+    if (rst_n && i2o_flip_iteration > 0 && dut.outer_start &&
+        int'(dut.u_iter_ctrl.iteration) == i2o_flip_iteration) begin
+      $display("[%0t] flipping the upper values of E_i2o bank 0 words %0d and %0d", $time,
+               I2O_FLIP_WORD, I2O_FLIP_WORD + 1);
+      dut.u_e_i2o.g_bank[0].u_ram.flip_bit(I2O_FLIP_WORD, LLR_W);
+
+      // Let the macro take the first flip before the second, as both pass through one event
+      #1;
+      dut.u_e_i2o.g_bank[0].u_ram.flip_bit(I2O_FLIP_WORD + 1, LLR_W);
+      exp_err_mem = MEM_EXT_I2O;
+      exp_err_addr = AXI_ADDR_W'(I2O_FLIP_WORD);
+      i2o_flip_iteration = 0;
     end
   end
 
@@ -629,11 +657,16 @@ module rsc_dp_tb;
     end
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("flip_iter=%d", flip_iteration));
+    void'($value$plusargs("flip_lane=%d", flip_lane));
     void'($value$plusargs("bus_error_beat=%d", bus_error_beat));
     void'($value$plusargs("abort_cycle=%d", abort_cycle));
     void'($value$plusargs("abort_iter=%d", abort_iteration));
     void'($value$plusargs("abort_delay=%d", abort_delay));
     void'($value$plusargs("dec_flip_iter=%d", dec_flip_iteration));
+    dec_flip_other = $test$plusargs("dec_flip_other");
+    void'($value$plusargs("i2o_flip_iter=%d", i2o_flip_iteration));
+    void'($value$plusargs("expect_iters=%d", expect_iters));
+    void'($value$plusargs("data_ready_period=%d", data_ready_period));
     kill_parity = $test$plusargs("kill_parity");
     void'($value$plusargs("pass_abort=%d", pass_abort_delay));
     pass_flip = $test$plusargs("pass_flip");
@@ -751,6 +784,14 @@ module rsc_dp_tb;
       if (int'(job.done_status) != status_expected) begin
         fail($sformatf("status %0d, expected %0d", job.done_status, status_expected));
       end
+
+      // A job that stops early reports the outer halves completed before the stop
+      if (run == 0 && status_expected != exp_status && expect_iters >= 0) begin
+        if (int'(job.done_iters) != expect_iters) begin
+          fail($sformatf("iterations %0d after the early stop, expected %0d", job.done_iters,
+                         expect_iters));
+        end
+      end
       if (status_expected == exp_status) begin
         if (int'(job.done_iters) != exp_iters) begin
           fail($sformatf("iterations %0d, model %0d", job.done_iters, exp_iters));
@@ -797,6 +838,7 @@ module rsc_dp_tb;
       if (kill_parity_count == 0) fail("no frame read was issued while the feed was killed");
     end
     if (dec_flip_iteration > 0) fail("the decision bit was never flipped");
+    if (i2o_flip_iteration > 0) fail("the E_i2o values were never flipped");
     if (pass_flip) fail("the E_o2i bit was never flipped before a correction pass");
     if (pass_clocks && pass_halves_timed == 0) fail("no correction pass was timed");
     if (o2i_used >= 0 || o2i_unused >= 0 || o2i_early >= 0)
