@@ -85,6 +85,38 @@ Registers and interrupt
        and sync fields, and the extrinsic monitor checks its halves against the model run on the tables the job
        received. Its completion and data are then not compared with the model's result for either code.
 
+Testbench strength
+------------------
+
+A set of faults was planted by hand, one at a time, in copies of the RAM wrapper, the SISO engine, the receive path and
+the decode datapath, and run against each unit's test list. Of 29 faults, 17 were caught by the tests as they were, 9
+are caught after the testbenches were extended, and the three below survive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason and status
+   * - A fault that loads the RAM wrapper's row select on every request, writes included (``rsc_ram_macro``),
+       survives ``ram_wrapper``.
+     - The row select can change at the earliest at the edge that ends the read data cycle. Read data is defined only
+       while ``rvalid`` is high, and every user takes it only with its own read flag, so the fault is judged
+       equivalent. This is argued, not proved.
+   * - A fault that leaves stale upper bits in a bank's last partial decision word (``rsc_out_gearbox``) survives the
+       datapath tests.
+     - The output packer masks those bits out of the output and the CRC. In the stability compare the stale bits repeat
+       the same iteration's preceding full word, so any difference is already flagged there, and a bank with no full
+       word starts from zero. Argued equivalent, not proved.
+   * - A fault that removes the two-value slack of the outer gearbox FIFO (``rsc_outer_gearbox``) survives the
+       datapath tests.
+     - The FIFO's count already includes the reads in flight, and while it holds values the gearbox pops at least one
+       each clock, because every step keeps a bit and the engine takes a step every clock. A read issued at a full
+       count lands after two pops, so the slack is never used. Argued, not proved.
+   * - Two ``flip_bit`` calls into one SRAM macro model in the same time step flip only the second bit.
+     - The model passes every flip through one event and one set of variables. A test that flips two bits of one
+       macro lets one time step pass between the calls.
+
 Implementation and sign-off
 ---------------------------
 
