@@ -488,6 +488,20 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_output_calc``
+   * - rsc_rtu_pnr
+     - 14,714
+     - 0
+     - 194,781
+     - 0.778
+     - 28 %
+     - 4.308
+     - 0.523
+     - 8.617
+     - 0.150
+     - 15,830 of 15,830
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_rtu_pnr``
    * - rsc_out_packer_pnr
      - 14,638
      - 0
@@ -570,7 +584,9 @@ setup slack went from 0.112 ns to 2.017 ns. The encoder was laid out on the tree
 one slot, which moved its CRC matrix input to a port of its own and changed none of its logic. Every net is routed with
 no DRC violation and setup is met at both corners, but hold misses by 0.086 ns at the fast corner at an address pin of
 an interleaver macro (see Known issues). The register file passes with one of its four slots, after a hold repair that
-added 6,632 buffers at a 0.2 ns margin. The reliability update has no finished layout (see Known issues).
+added 6,632 buffers at a 0.2 ns margin. The reliability update passes on its third run, with a core at 25 %
+utilization, a placement density of 0.4 and the output packer's layer settings. Its two runs at the defaults did not
+finish detailed routing, and the better one had 7,215 violations after its second pass.
 
 Twelve units pass. They are the ingress, the frame synchronizer, the LLR store, the QPP generator, the iteration
 controller, the metric manager, the hard decision traceback, the output calculation, the output packer, the AXI

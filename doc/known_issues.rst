@@ -179,14 +179,12 @@ Implementation and sign-off
        (``syn/config.mk``), which added 4,346 hold buffers in clock tree synthesis. Its first detailed routing pass
        ended with 13,879 violations, and the run was then stopped to give the machine to the CI run, so the second
        attempt has no result.
-   * - The reliability update has no finished layout.
-     - ``make pnr DESIGN=rsc_rtu_pnr`` (4 of the 32 stages of each row) was stopped in detailed routing after an hour,
-       with 7,215 violations after its second pass, to give the machine to the units that this tree changed. An
-       earlier run had also not finished detailed routing. Both ran at the default utilization of 35 % and placement
-       density of 0.6, where the output packer, the encoder and the job engine also started detailed routing with
-       many Metal2 shorts. Each bit of ``xchg_delta`` and ``xchg_win`` drives every stage of its state, which crowds
-       the routing around those nets. A third run, with a sparser core and more of Metal2 and Metal3 held back in
-       global routing, has not been made.
+   * - The reliability update passes only with its third run's settings.
+     - Its first two runs of ``make pnr DESIGN=rsc_rtu_pnr``, at 35 % utilization and a placement density of 0.6, did
+       not finish detailed routing (7,215 violations after the second pass of the better one). Each bit of
+       ``xchg_delta`` and ``xchg_win`` drives every stage of its state, which crowds the routing around those nets. The
+       third run, at 25 % utilization, a density of 0.4 and more of Metal2 and Metal3 held back in global routing,
+       passes (Implementation, section Layout).
    * - The output packer has not been laid out since its read data was registered.
      - It passed ``make pnr`` on an earlier tree (Implementation, section Layout). It now registers its decision
        words with their parity and compare one clock after the memory read. The register-to-register paths are
