@@ -517,18 +517,18 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - pass
      - ``make pnr DESIGN=rsc_out_packer_pnr``
    * - rsc_encoder_pnr
-     - 14,139
+     - 14,350
      - 2
-     - 444,237
+     - 477,308
      - 0.884
-     - 55 %
-     - 0.086
-     - 0.169
-     - 6.518
-     - -0.086
-     - 23,249 of 23,249
+     - 59 %
+     - -0.219
+     - 0.863
+     - 5.832
+     - 0.223
+     - 25,330 of 25,330
      - 0
-     - FAIL: negative hold slack at the fast corner
+     - FAIL: negative setup slack at the slow corner
      - ``make pnr DESIGN=rsc_encoder_pnr``
    * - rsc_job_engine_pnr
      - 16,719

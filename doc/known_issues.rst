@@ -168,17 +168,19 @@ Implementation and sign-off
        compared tests gave the same logs. It was not adopted, because Verilator then stops on ``IMPURE`` for every
        task that uses a testbench variable, and its manual warns that a simulation with that warning waived may
        differ from other simulators.
-   * - The encoder's layout misses hold by 0.086 ns at the fast corner.
-     - ``make pnr DESIGN=rsc_encoder_pnr`` (940 um die, placement density 0.4, more of Metal2 and Metal3 left free in
-       global routing) routes every net with no router DRC violation and meets setup with 0.086 ns at the slow corner
-       and 6.518 ns at the fast one. After routing, the address pin ``A_ADDR[0]`` of an interleaver macro (1024x16)
-       misses its hold requirement at the fast corner by 0.086 ns (0.788 ns arrival against 0.874 ns). Hold was
-       repaired to a 0.1 ns margin before routing, and the routed wires took more than that margin. That run was
-       made on the tree before the configuration path carried one slot, which moved the encoder's CRC matrix input to
-       a port of its own and changed none of its logic. A second run on this tree repairs hold to 0.3 ns
-       (``syn/config.mk``), which added 4,346 hold buffers in clock tree synthesis. Its first detailed routing pass
-       ended with 13,879 violations, and the run was then stopped to give the machine to the CI run, so the second
-       attempt has no result.
+   * - The encoder's layout misses timing: by 0.219 ns of setup at the slow corner with a 0.3 ns hold margin, and by
+       0.086 ns of hold at the fast corner with a 0.1 ns margin.
+     - Both runs of ``make pnr DESIGN=rsc_encoder_pnr`` (940 um die, placement density 0.4, more of Metal2 and Metal3
+       left free in global routing) route every net with no router DRC violation. The run on this tree repairs hold to
+       0.3 ns (``syn/config.mk``) and meets hold at both corners (0.863 ns slow, 0.223 ns fast), but six paths miss
+       setup at the slow corner, the worst by 0.219 ns, from the ``job_start`` port to the CRC register of the outer
+       code. That path takes the port's 4.0 ns input budget, about 11 ns of start and load logic and the CRC column
+       sum, and a 0.62 ns hold delay cell that the repair put at the register's input. The earlier run, on the tree
+       before the configuration path carried one slot, repaired hold to 0.1 ns, met setup with 0.086 ns and missed
+       hold by 0.086 ns at the fast corner at the address pin ``A_ADDR[0]`` of an interleaver macro. These are the two
+       attempts of the release, and its best worst slack is -0.086 ns. The path was not traced further in the RTL. A fix there
+       would shorten it, for example by registering the job start inside the encoder, which moves the ENCODE start by
+       one cycle and the specified start timing with it. It was not made.
    * - The reliability update passes only with its third run's settings.
      - Its first two runs of ``make pnr DESIGN=rsc_rtu_pnr``, at 35 % utilization and a placement density of 0.6, did
        not finish detailed routing (7,215 violations after the second pass of the better one). Each bit of
