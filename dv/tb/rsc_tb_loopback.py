@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from rsc_model import channel, codes, crc, encoder, qpp  # noqa: E402
 from rsc_model.trellis import edge_value  # noqa: E402
-from rsc_tb_common import BUILDS, MARKER  # noqa: E402
+from rsc_tb_common import BUILDS, MARKER, write, wire  # noqa: E402
 from rsc_tb_trace import write_trace  # noqa: E402
 
 CRC_LEN = 16
@@ -35,11 +35,6 @@ def say(text):
     print(text, flush=True)
 
 
-def write(path, lines):
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-
-
 def read_pairs(path):
     values = {}
     with open(path) as handle:
@@ -47,10 +42,6 @@ def read_pairs(path):
             key, value = line.split()
             values[key] = int(value)
     return values
-
-
-def wire(symbols):
-    return ["%02x" % (int(s) & 0x3f) for s in symbols]
 
 
 def make_slot(spec, engines, seed, inner_name):

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from rsc_model import channel, codes, crc, encoder, qpp  # noqa: E402
 from rsc_model.trellis import edge_value, renumber  # noqa: E402
-from rsc_tb_common import BUILDS, MARKER  # noqa: E402
+from rsc_tb_common import BUILDS, MARKER, write, wire  # noqa: E402
 from rsc_tb_trace import write_trace  # noqa: E402
 
 PREAMBLE = 2
@@ -33,16 +33,6 @@ WORK_LIMITS = {2: 60_000, 8: 24_000}
 
 def say(text):
     print("random: " + text, flush=True)
-
-
-def write(path, lines):
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-
-
-def wire(symbols, erased):
-    """Two hex digits a symbol, bit 6 marks an erasure."""
-    return ["%02x" % ((int(s) & 0x3f) | (0x40 if e else 0)) for s, e in zip(symbols, erased)]
 
 
 def poly_bits(rng, nu):

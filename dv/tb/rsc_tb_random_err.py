@@ -12,9 +12,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from rsc_model import channel, crc, encoder, qpp  # noqa: E402
 from rsc_model.decoder import decode  # noqa: E402
 from rsc_model.trellis import edge_value, renumber  # noqa: E402
-from rsc_tb_common import BUILDS, MARKER  # noqa: E402
+from rsc_tb_common import BUILDS, MARKER, write  # noqa: E402
 from rsc_tb_random import (CLOSING_SYMBOLS, ES_N0_MIN, OP_DECODE, OP_ENCODE, PREAMBLE, SLOTS, WORK_LIMITS,  # noqa: E402
-                           decode_work, draw_inner, draw_outer, draw_slot, draw_stream, shuffle_table, slot_text, write)
+                           decode_work, draw_inner, draw_outer, draw_slot, draw_stream, shuffle_table, slot_text)
 
 # Faults of one job, as numbered in jobs.txt
 FAULT_NONE = 0

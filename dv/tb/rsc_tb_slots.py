@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from rsc_model import channel, codes, crc, encoder, qpp  # noqa: E402
 from rsc_model.trellis import edge_value  # noqa: E402
-from rsc_tb_common import BUILDS, MARKER  # noqa: E402
+from rsc_tb_common import BUILDS, MARKER, write, wire  # noqa: E402
 from rsc_tb_trace import write_trace  # noqa: E402
 
 OP_DECODE = 1
@@ -87,15 +87,6 @@ OUTER = {"alternate": "rsc_1_5_7", "crc_none": codes.DEFAULT_OUTER, "k64": codes
 
 def say(text):
     print("slots: " + text, flush=True)
-
-
-def write(path, lines):
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-
-
-def wire(symbols):
-    return ["%02x" % (int(s) & 0x3f) for s in symbols]
 
 
 def job_list(case):

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from rsc_model import channel, codes, crc, encoder, qpp  # noqa: E402
 from rsc_model.trellis import edge_value  # noqa: E402
-from rsc_tb_common import BUILDS, MARKER  # noqa: E402
+from rsc_tb_common import BUILDS, MARKER, write, wire  # noqa: E402
 from rsc_tb_trace import write_trace  # noqa: E402
 
 # Code A is active when the test starts, code B is committed while the first job decodes. B has other memories,
@@ -31,15 +31,6 @@ JOB_FRAMES = [(0, 6, 0, (0,)), (0, 6, 0, (0, 1)), (1, 8, 1, (1,)), (1, 6, 0, (0,
 
 def say(text):
     print("table vectors: " + text, flush=True)
-
-
-def write(path, lines):
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-
-
-def wire(symbols):
-    return ["%02x" % (int(s) & 0x3f) for s in symbols]
 
 
 def main():

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from rsc_model import channel, codes, crc, encoder, qpp  # noqa: E402
 from rsc_model.trellis import edge_value  # noqa: E402
-from rsc_tb_common import BUILDS, MARKER  # noqa: E402
+from rsc_tb_common import BUILDS, MARKER, write, wire  # noqa: E402
 from rsc_tb_trace import write_trace  # noqa: E402
 
 EBN0_DEFAULT = 3.0
@@ -40,17 +40,6 @@ CASES = {
 
 def say(text):
     print(text, flush=True)
-
-
-def wire(symbols, erased=None):
-    """Two hex digits a symbol, bit 6 marks an erasure."""
-    erased = np.zeros(len(symbols), dtype=bool) if erased is None else erased
-    return ["%02x" % ((int(s) & 0x3f) | (0x40 if e else 0)) for s, e in zip(symbols, erased)]
-
-
-def write(path, lines):
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
 
 
 def main():
