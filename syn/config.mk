@@ -76,6 +76,8 @@ HOLD_SLACK_MARGIN_rsc_iter_ctrl_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_iter_ctrl_pnr = 100
 HOLD_SLACK_MARGIN_rsc_job_engine_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_job_engine_pnr = 100
+HOLD_SLACK_MARGIN_rsc_dec_mem = 0.1
+REPAIR_BUFFER_PERCENT_rsc_dec_mem = 100
 
 # Per-unit die and density
 # The pins sit two tracks apart, about 4.4 per um of die side. The output packer's pins would
