@@ -248,6 +248,8 @@ AXI manager, 0.24 ns in the output packer and 1.67 ns at the SRAM macro inputs o
 such input needs one or more delay buffers. At a 0.2 ns margin and the default buffer limit, hold repair stopped with
 RSZ-0060 in the AXI manager, the hard decision traceback and the iteration controller, so such units are repaired to a
 0.1 ns margin, and most of them get a buffer limit of 100 %, which ``syn/repair_limits.tcl`` passes to the resizer.
+The large build's decision memory stopped in the same way in its first run, after 2,602 hold buffers at the 0.2 ns
+margin, and gets the same settings.
 The encoder is repaired to 0.3 ns, because in its first finished run the routed wires took more than a 0.1 ns margin at
 an SRAM macro address pin. The results table at the end of this section checks the hold slack of the routed layout at
 both corners.

@@ -158,11 +158,11 @@ Implementation and sign-off
    * - The main initial block of the top-level testbench compiles to one C++ file of 40 MB (53 MB with coverage),
        because Verilator inlines every task into its caller.
      - It is the longest single compile of CI (two to seven minutes at ``-O0`` on a loaded 8-core machine) and it
-       stays at ``-O0``, because GCC at ``-O1`` was stopped after half an hour on it. A ``bash .ci/run`` of this tree
-       that shared the machine with two unit layouts in detailed routing spent 17 minutes verilating the coverage
-       build of the top-level testbench and then reached the runner's 30-minute compile limit, so every top-level
-       test failed. The passing run that followed compiled it in 1,491 s (large build) and 1,446 s (small build) of
-       its 33 min 35 s, under the same 30-minute limit. The register file testbench has
+       stays at ``-O0``, because GCC at ``-O1`` was stopped after half an hour on it. Two runs of ``bash .ci/run`` that
+       shared the machine with two unit layouts reached the runner's former 30-minute compile limit on the coverage
+       build of the top-level testbench, one of them after 17 minutes in Verilator, so every top-level test of that
+       build failed. An earlier passing run compiled it in 1,491 s (large build) and 1,446 s (small build). The limit
+       is now one hour (``scripts/run_tests.py``). The register file testbench has
        three such files of up to 6.9 MB. Marking the larger tasks ``/*verilator no_inline_task*/`` was tried. It took
        the largest file to about 1 MB, every file to ``-O1`` and the top-level compile to about half its time, and 27
        compared tests gave the same logs. It was not adopted, because Verilator then stops on ``IMPURE`` for every

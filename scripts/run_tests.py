@@ -14,7 +14,9 @@ import threading
 import time
 
 BUILD_SIZES = {"large": 8, "small": 2}
-COMPILE_SECONDS = 1800
+# A compile is stopped after an hour. The top-level testbench with coverage takes up to half of that on an 8-core
+# machine shared with layouts, and it reached a 30-minute limit twice.
+COMPILE_SECONDS = 3600
 # Generated C++ files above this size are compiled without optimization
 HUGE_CPP_BYTES = 3_000_000
 # Coverage counters slow the simulation down, so a test's time limit is stretched by this factor
