@@ -505,16 +505,16 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - pass
      - ``make pnr DESIGN=rsc_rtu_pnr``
    * - rsc_out_packer_pnr
-     - 14,638
+     - 14,531
      - 0
-     - 242,928
+     - 243,066
      - 0.640
      - 42 %
-     - 0.599
-     - 0.354
-     - 4.719
-     - 0.043
-     - 21,480 of 21,480
+     - 0.866
+     - 0.401
+     - 4.826
+     - 0.061
+     - 21,465 of 21,465
      - 0
      - pass
      - ``make pnr DESIGN=rsc_out_packer_pnr``
@@ -579,22 +579,25 @@ The table is from ``python3 scripts/pnr_table.py`` on the finished runs. The met
 stopped once during its antenna repair and then run again from its global route with the flow's ``do-5_2_route`` and
 ``do-finish`` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller
 passes with the floorplan described above, after two runs on a 1,620 um die in three macro columns had failed in hold
-repair and in global routing. The output packer was laid out on an earlier tree. Since then it registers its decision
-words and their parity and compare one clock after the memory read, and it has not been laid out again. The LLR store,
-which now registers its read data and parity result in the same way, was laid out again on this tree, and its worst
-setup slack went from 0.112 ns to 2.017 ns. The encoder was laid out on the tree before the configuration path carried
-one slot, which moved its CRC matrix input to a port of its own and changed none of its logic. Every net is routed with
-no DRC violation and setup is met at both corners, but hold misses by 0.086 ns at the fast corner at an address pin of
-an interleaver macro (see Known issues). The register file passes with one of its four slots, after a hold repair that
-added 6,632 buffers at a 0.2 ns margin. The reliability update passes on its third run, with a core at 25 %
-utilization, a placement density of 0.4 and the output packer's layer settings. Its two runs at the defaults did not
-finish detailed routing, and the better one had 7,215 violations after its second pass.
+repair and in global routing. The output packer and the LLR store, which register their memory read data and parity
+results before they leave the unit, were laid out again on this tree. The output packer's worst setup slack went from
+0.599 ns to 0.866 ns and the LLR store's from 0.112 ns to 2.017 ns. The register file passes with one of its four
+slots, after a hold repair that added 6,632 buffers at a 0.2 ns margin. The reliability update passes on its third run,
+with a core at 25 % utilization, a placement density of 0.4 and the output packer's layer settings. Its two runs at the
+defaults did not finish detailed routing, and the better one had 7,215 violations after its second pass.
 
-Twelve units pass. They are the ingress, the frame synchronizer, the LLR store, the QPP generator, the iteration
-controller, the metric manager, the hard decision traceback, the output calculation, the output packer, the AXI
-manager, the job engine and the register file (one of its four slots). Their worst setup slack is 0.599 ns and their
-worst hold slack 0.043 ns, both in the output packer (slow and fast corner). The encoder's second run was stopped in
-detailed routing, so its finished run above is the one that misses hold.
+The encoder misses timing in both of its runs. The run in the table, on this tree, repairs hold to 0.3 ns and misses
+setup at the slow corner by 0.219 ns on the path from the ``job_start`` port to the CRC register of the outer code. The
+earlier run, on the tree before the configuration path carried one slot, repaired hold to 0.1 ns, met setup with
+0.086 ns and missed hold at the fast corner by 0.086 ns at an address pin of an interleaver macro (see Known issues).
+
+Thirteen units pass. They are the ingress, the frame synchronizer, the LLR store, the QPP generator, the iteration
+controller, the metric manager, the hard decision traceback, the output calculation, the reliability update, the output
+packer, the job engine, the register file (one of its four slots) and the AXI manager. Their worst setup slack is
+0.866 ns (output packer, slow corner) and their worst hold slack 0.053 ns (hard decision traceback, fast corner). Where a
+unit's RTL changed after its layout only in comments or by changes proven equivalent with eqy, the layout was not
+repeated. The register file has one logic change since its layout: it takes the receive enable from the ``CTRL`` write
+itself, which changes the input of one flop of the receive path configuration.
 
 Gate level
 ----------

@@ -187,10 +187,6 @@ Implementation and sign-off
        ``xchg_delta`` and ``xchg_win`` drives every stage of its state, which crowds the routing around those nets. The
        third run, at 25 % utilization, a density of 0.4 and more of Metal2 and Metal3 held back in global routing,
        passes (Implementation, section Layout).
-   * - The output packer has not been laid out since its read data was registered.
-     - It passed ``make pnr`` on an earlier tree (Implementation, section Layout). It now registers its decision
-       words with their parity and compare one clock after the memory read. The register-to-register paths are
-       shorter than before, and the new layout has not been run.
    * - The metric manager's layout figures do not come from a plain ``make pnr DESIGN=rsc_metric_manager`` of this
        tree.
      - Its floorplan had the core 17.5 um inside the die, where ``syn/config.mk`` now gives 20 um, and its detailed

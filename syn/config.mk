@@ -127,6 +127,12 @@ DIE_SIDE_rsc_iter_ctrl_pnr = 1700
 # two columns of four facing pairs, which need a 1,800 um die.
 DIE_SIDE_rsc_dec_mem = 1800
 
+# Its global routing ended with two Metal3 overflows where the pin rows of two macros meet the column edge, so it
+# goes on to detailed routing, which must clear them.
+ifeq ($(DESIGN_NAME),rsc_dec_mem)
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
+endif
+
 # The job engine's 5,575 port bits would need a 1,270 um die two tracks apart, so they sit one
 # track apart on Metal2 and Metal3, which needs about 640 um. Its cells then set the die: the
 # 13,821 cells (0.264 mm^2) of a plain Yosys mapping fill 36 % of the core of a 900 um die.
