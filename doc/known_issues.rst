@@ -126,11 +126,12 @@ Implementation and sign-off
 
    * - Issue
      - Reason and status
-   * - Timing after routing is known only for the units that ``make pnr`` has finished.
+   * - Timing with wires is known only unit by unit.
      - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. The
-       large build of this tree meets 64 MHz with 6.487 ns of setup slack, and the small build met it with 4.075 ns on
-       an earlier tree, so no path was fixed in the RTL. Wire delay, the reset net and hold at both corners are checked
-       only by ``make pnr``, and only for the units whose layout has finished (Implementation, section Layout).
+       large build meets 64 MHz there with 6.487 ns of setup slack and the small build with 5.136 ns. Wire delay, the
+       reset net and hold at both corners are checked only by ``make pnr``, one unit at a time against the port
+       budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires. The encoder's layout
+       misses its budget (below).
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
