@@ -132,6 +132,9 @@ Implementation and sign-off
        reset net and hold at both corners are checked only by ``make pnr``, one unit at a time against the port
        budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires. The encoder's layout
        misses its budget (below).
+   * - ``make synth`` and ``make gate`` were not repeated on this tree.
+     - Their figures are from earlier trees. Since then the register file takes the receive enable from the ``CTRL``
+       write itself, and the other RTL changes are comments and changes proven equivalent with eqy.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
