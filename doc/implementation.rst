@@ -662,9 +662,10 @@ CI time
 ``bash .ci/run`` runs ``make ci``, which starts lint, test on both builds with coverage, elab, formal and mutants side
 by side, and then coverage. The target is half an hour.
 
-The run of this tree took 33 min 35 s on 8 cores, with 152 minutes of user and 12 minutes of system CPU time, while
-unit layouts ran beside it for its first 27 minutes. Its two top-level testbench compiles took 1,491 s and 1,446 s. On
-2 cores it is estimated at about 82 minutes from that CPU time, and this was not measured (see Known issues).
+The run of this tree took 27 min 51 s on 8 cores, with 155 minutes of user and 12 minutes of system CPU time, while
+unit layouts ran beside it. Its two top-level testbench compiles took 1,214 s (large build) and 1,177 s (small build).
+On 2 cores it is estimated at about 84 minutes from that CPU time, and this was not measured (see Known issues). It
+passed 139 tests of the large build and 132 of the small build, each with one known failure.
 
 Adding files and tests
 ----------------------

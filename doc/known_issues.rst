@@ -153,12 +153,11 @@ Implementation and sign-off
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
-   * - CI misses its half hour when it shares the machine, and its time on a 2-core machine is estimated, not
-       measured.
-     - ``bash .ci/run`` of this tree took 33 min 35 s on 8 cores with 164 minutes of CPU time, while unit layouts ran
-       beside it for its first 27 minutes, so it is estimated at about 82 minutes on 2 cores (Implementation, section
-       CI time). An earlier tree took 19 min 35 s beside one layout. The C++ builds of the testbenches take about half of the test
-       step's CPU time, the simulations a fifth and the reference model's vector generation a sixth.
+   * - CI's time on a 2-core machine is estimated, not measured, and is past the half hour.
+     - ``bash .ci/run`` of this tree took 27 min 51 s on 8 cores with 167 minutes of CPU time, while unit layouts ran
+       beside it, so it is estimated at about 84 minutes on 2 cores (Implementation, section CI time). The C++ builds
+       of the testbenches take about half of the test step's CPU time, the simulations a fifth and the reference
+       model's vector generation a sixth.
    * - The main initial block of the top-level testbench compiles to one C++ file of 40 MB (53 MB with coverage),
        because Verilator inlines every task into its caller.
      - It is the longest single compile of CI (two to seven minutes at ``-O0`` on a loaded 8-core machine) and it
