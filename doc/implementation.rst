@@ -330,7 +330,10 @@ Three units have a layout top of reduced size:
 - The iteration controller was 249,357 cells at S = 8 when the large build's decision memory was flops, so its layout
   top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each
   extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large
-  build's decision memory of 16 macros and its read mux over 16 banks are not laid out.
+  build's decision memory of 16 macros and its read select over 16 banks is laid out on its own
+  (``make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"``), with its macros in two columns, one for each buffer,
+  where banks 2k and 2k + 1 face each other with their pins across a 120 um channel. That layout has not finished
+  (see Known issues).
 - The register file's ``SLOTS`` parameter, ``NUM_SLOTS`` (4) unless set, sizes its slot registers, and
   ``rsc_regfile_pnr`` keeps one slot. The slots are identical copies that take the shared write data and the one
   commit engine's result and feed the same read-out, commit, receive and job engine selections, so one slot holds their

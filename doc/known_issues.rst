@@ -142,13 +142,17 @@ Implementation and sign-off
        for wires is checked only after placement. The routed LLR store of this tree has 2.017 ns of setup slack at
        the slow corner (``make pnr DESIGN=rsc_llr_store_pnr``), where its layout before the read data was registered
        had 0.112 ns from a macro to an output port.
-   * - The large build's decision memory macros have not been laid out.
+   * - The large build's decision memory has no finished layout.
      - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit threshold of ``rsc_ram``, so the bank asks
        for the macro mapping. A bank is one 64x64 macro with the 64 data bits and a column of 33 flops with the parity
        bits, 16 macros (0.81 mm^2) and 528 flops in all, against 140,963 cells (3.13 mm^2) of flops before. The read
        meets timing before placement with 7.996 ns of slack (``make synth BUILD=large``). The iteration controller's
-       layout top sets S = 2, where each bank is two 256x48 macros, so these 16 macros and their read select over 16
-       banks have no layout.
+       layout top sets S = 2, where each bank is two 256x48 macros, so the memory is laid out on its own with
+       ``make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"`` (5,968 cells after synthesis, 1,800 um die, the
+       macros in two columns of four facing pairs). Its first run stopped in hold repair at the buffer limit, and the
+       second, repaired to 0.1 ns, ended global routing with two Metal3 overflows at macro pin rows and went on to
+       detailed routing, whose first pass reached 9,444 violations. That run had not finished when this tree was
+       released.
    * - The small build's decision memory banks use two 256x48 macros each.
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
