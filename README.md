@@ -23,7 +23,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
-This tree is release 1.0. The `VERSION` field of the `ID` register reads 0x10 (major number 1 in bits [15:12], minor number 0 in bits [11:8]). Every unit passes `make pnr` except the encoder, whose two runs miss timing by 0.219 ns of setup or 0.086 ns of hold, see the known issues.
+This tree is release 1.0. The `VERSION` field of the `ID` register reads 0x10 (major number 1 in bits [15:12], minor number 0 in bits [11:8]). Every unit passes `make pnr` except the encoder, whose two runs miss timing by 0.219 ns of setup or 0.086 ns of hold. The large build's decision memory, laid out on its own because the iteration controller's layout uses the small build's memories, has no finished run. Both are in the known issues.
 
 ## Running
 
