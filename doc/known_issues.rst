@@ -151,7 +151,7 @@ Implementation and sign-off
        ``make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"`` (5,968 cells after synthesis, 1,800 um die, the
        macros in two columns of four facing pairs). Its first run stopped in hold repair at the buffer limit, and the
        second, repaired to 0.1 ns, ended global routing with two Metal3 overflows at macro pin rows and went on to
-       detailed routing, whose first pass reached 9,444 violations. That run had not finished when this tree was
+       detailed routing, whose first pass ended with 5,433 violations. That run had not finished when this tree was
        released.
    * - The small build's decision memory banks use two 256x48 macros each.
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
