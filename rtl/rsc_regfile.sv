@@ -755,15 +755,15 @@ module rsc_regfile
   assign job.halt_clear = halt_clear_pulse;
 
   // Register the receive path configuration
-  // The enable comes from the CTRL write itself, so that the stream ready signals drop in the
-  // cycle after the access cycle.
+  // The enable is the CTRL bit itself, so that the stream ready signals drop in the cycle after
+  // the access cycle.
   logic [SLOT_INDEX_W-1:0] rx_index;
 
   assign rx_index = SLOT_INDEX_W'(rx_slot);
+  assign rx.rx_enable = ctrl_rx_enable;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rx.rx_enable <= 1'b0;
       rx.ch_enable <= '0;
       rx.ch_weight <= '0;
       rx.rx_slot <= '0;
@@ -777,7 +777,6 @@ module rsc_regfile
       rx.thresh_channel <= '0;
       rx.flywheel_max <= '0;
     end else begin
-      rx.rx_enable <= hit(SEL_CTRL) ? wdata[CTRL_RX_ENABLE] : ctrl_rx_enable;
       rx.ch_enable <= rx_chan_enable;
       rx.ch_weight <= rx_weight;
       rx.rx_slot <= rx_slot;
