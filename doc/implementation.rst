@@ -599,8 +599,8 @@ controller, the metric manager, the hard decision traceback, the output calculat
 packer, the job engine, the register file (one of its four slots) and the AXI manager. Their worst setup slack is
 0.866 ns (output packer, slow corner) and their worst hold slack 0.053 ns (hard decision traceback, fast corner). Where a
 unit's RTL changed after its layout only in comments or by changes proven equivalent with eqy, the layout was not
-repeated. The register file has one logic change since its layout: it takes the receive enable from the ``CTRL`` write
-itself, which changes the input of one flop of the receive path configuration.
+repeated. The register file has one logic change since its layout: its receive path configuration takes the enable straight
+from the ``CTRL`` bit, in place of a registered copy one cycle later.
 
 Gate level
 ----------

@@ -133,8 +133,9 @@ Implementation and sign-off
        budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires. The encoder's layout
        misses its budget (below).
    * - ``make synth`` and ``make gate`` were not repeated on this tree.
-     - Their figures are from earlier trees. Since then the register file takes the receive enable from the ``CTRL``
-       write itself, and the other RTL changes are comments and changes proven equivalent with eqy.
+     - Their figures are from earlier trees. Since then the register file passes the ``CTRL`` receive enable straight
+       to the receive path, in place of a registered copy one cycle later, and the other RTL changes are comments and
+       changes proven equivalent with eqy.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
