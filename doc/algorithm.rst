@@ -265,6 +265,134 @@ A step that arrives before the flush is complete ends it. The decode schedule ne
 A window that ends before the trellis end is not flushed. Its last ``T - 1`` steps are never delivered, and the schedule
 below places them outside the engine's own positions.
 
+Max-log-MAP engine
+------------------
+
+Every lane also holds a max-log-MAP engine. The slot's ``ALGORITHM`` field selects the engine of a job (Interface
+specification, section Configuration slots), and the job latches it with the rest of its slot. The max-log-MAP engine
+takes the same step inputs ``a`` and ``b`` as the SOVA engine, works in the same cost domain and delivers the same
+outputs (``hm``, ``hc1``, ``hc0``, ``ext_a``, ``ext_b`` and the tag) in step order. The decode schedule, the windows of
+every half and the first inner half of a general code are the same for both engines. The linearity that the first inner
+half of a general code relies on holds for max-log-MAP as for SOVA, so that half keeps its decode from state 0, its
+boundary chain and its correction pass.
+
+Streams and windows
+~~~~~~~~~~~~~~~~~~~
+
+A stream is the sequence of steps that the schedule gives one engine in one half, from the step marked ``first`` to the
+step marked ``end``, ``n`` steps in all, numbered ``s = 0 .. n - 1``. The first step can carry a known start state (state
+0). The last step can be the last step of the trellis, flagged ``last``. A stream is terminated when its last step is the
+last step of the outer trellis, and open otherwise (the inner trellis, or a stream that ends before the trellis end).
+
+The stream is cut into windows of ``L = 32`` steps counted from step 0. Window ``w`` holds steps ``wL`` to
+``min(wL + L, n) - 1``, and there are ``Z = ceil(n / L)`` windows, the last of ``r = n - (Z - 1) L`` steps (1 to 32).
+
+Branch cost
+~~~~~~~~~~~
+
+The edges are those of the SOVA engine, the edge ``(q, j)`` leading from ``p_j(q) = (q >> 1) | (j << (nu - 1))`` into
+``q``, and the branch cost ``g_s(q, j)`` of step ``s`` is the cost of section Branch cost. The successors of a state
+``p`` are ``q_i = ((p << 1) | i) mod M`` for ``i = 0, 1``, and the edge ``p -> q_i`` is the edge ``(q_i, p >> (nu - 1))``.
+
+Recursions
+~~~~~~~~~~
+
+The forward metrics ``alpha_s[q]`` hold the metric of each state before step ``s``. At the start of the stream
+``alpha_0[0] = 0`` and ``alpha_0[q] = 255`` for ``q > 0`` when the start state is known, and ``alpha_0[q] = 0`` for every
+``q`` otherwise. Each step applies the add, compare and select of section Add, compare, select without its decisions::
+
+    mu            = min over q < M of alpha_s[q]
+    cand_j        = min(alpha_s[p_j(q)] + g_s(q, j), 255)          for j = 0, 1
+    alpha_s+1[q]  = min(cand_0, cand_1) - mu
+
+The forward recursion runs across the whole stream and does not restart at a window boundary.
+
+The backward metrics ``beta_s[p]`` hold the metric of each state after step ``s - 1``, that is before step ``s`` seen
+from the end. A backward step from ``beta_s+1`` to ``beta_s`` is::
+
+    mu'        = min over q < M of beta_s+1[q]
+    cand_i     = min(beta_s+1[q_i] + g_s(q_i, p >> (nu - 1)), 255)  for i = 0, 1
+    beta_s[p]  = min(cand_0, cand_1) - mu'
+
+The backward recursion of a window starts at the window's end, ``e = min(wL + L, n)``, from these metrics:
+
+* The last window (``w = Z - 1``) starts from the end rule at ``e = n``.
+* Every other window starts from the metrics of an acquisition. The acquisition starts at the end of window ``w + 1``
+  and runs backward steps over window ``w + 1`` down to step ``(w + 1) L``. It starts from the end rule when window
+  ``w + 1`` is the last window, so where at most ``L`` steps follow a window the acquisition starts at the stream's end.
+  It starts from equal metrics (every ``beta`` 0) otherwise.
+
+The end rule gives ``beta_n[0] = 0`` and ``beta_n[q] = 255`` for ``q > 0`` for a terminated stream, and
+``beta_n[q] = 0`` for every ``q`` for an open stream. The acquisition's metrics are discarded after it has delivered the
+start of window ``w``, and its steps produce no output.
+
+Normalization follows the proof of section Add, compare, select for both directions: after ``max(nu, 2)`` steps from a
+start every stored metric lies in ``[0, 248]``, the saturation at 255 never acts on a surviving candidate and the
+subtraction never changes a difference between two metrics.
+
+Unreachable states
+~~~~~~~~~~~~~~~~~~
+
+A state that no path reaches from a known start, or from which no path reaches the terminated end, keeps a saturated
+metric of about 255, which is no infinity in a sum of three terms. Such states are flagged and their edges take no part
+in the minima below. With a known start state, ``alpha_s[q]`` is flagged when ``s < nu`` and ``q >= 2^s``. In a
+terminated stream, ``beta_s[p]`` is flagged when ``m = n - s < nu`` and ``p mod 2^(nu - m)`` is not 0. Nothing is
+flagged in a stream without a known start or a terminated end. The flags depend on the position in the stream only,
+because the shift-register numbering fixes the state graph.
+
+A-posteriori LLRs
+~~~~~~~~~~~~~~~~~
+
+For step ``s`` every edge ``e = (q, j)`` with ``p = p_j(q)`` has the sum::
+
+    sum(e) = alpha_s[p] + g_s(q, j) + beta_s+1[q]              (10 bits, at most 572)
+
+An edge is counted when neither ``alpha_s[p]`` nor ``beta_s+1[q]`` is flagged. For each of the three label bits ``x`` of
+the edge (``m = lab_m[q][j]``, ``c1 = lab_c[q][j][1]`` and ``c0 = lab_c[q][j][0]``)::
+
+    min0(x) = min of sum(e) over every counted edge whose bit x is 0, or 1023 if there is none
+    min1(x) = min of sum(e) over every counted edge whose bit x is 1, or 1023 if there is none
+    llr(x)  = min1(x) - min0(x)                                (11 bits, signed)
+
+All ``2M`` edges take part in each minimum, with a mask per bit value from the committed table, because an output bit
+that depends only on the state splits the edges by state pairs and not one edge per state. The hard decision of bit
+``x`` is 1 when ``llr(x) < 0`` and 0 otherwise, so a zero difference decides 0. The hard decisions delivered with a step
+are those of ``m``, ``c1`` and ``c0`` (``hm``, ``hc1``, ``hc0``).
+
+The extrinsic outputs follow the output calculator, with the LLR in place of the signed reliability and without a
+clip of the LLR. With ``A`` the prior that the step had on the bit::
+
+    ext = clip(((llr - A) * scale + 8) >>> 4, -31, 31)
+
+For the inner code ``ext_a`` is the extrinsic of ``m`` against ``a`` and ``ext_b`` is 0. For the outer code ``ext_a`` is
+the extrinsic of ``c1`` (``y0``) against ``a`` and ``ext_b`` that of ``c0`` (``y1``) against ``b``.
+
+Timing
+~~~~~~
+
+The engine advances on steps and on drain clocks. A clock without a step before the stream's end (a bubble of the outer
+half) stops every recursion, so bubbles never break a window. After the step marked ``end`` the engine counts its own
+drain clocks, one per clock, and ignores the schedule's ``flush`` clocks, which only the SOVA engine takes.
+
+Counting advances from the first step of the stream as ``c = 0, 1, ..``, window ``w`` is written to one of four window
+banks in advances ``wL`` to ``wL + L - 1``, and in the period of advances ``PL`` to ``PL + L - 1`` the engine
+writes window ``P``, runs the acquisition over window ``P - 1``, the forward recursion over window ``P - 2`` and the
+backward recursion over window ``P - 3``, and delivers window ``P - 4`` in step order. Backward passes over the short last
+window wait out the empty part of their period first. The result of step ``s`` therefore leaves ``4L`` advances after
+the step, plus the engine's fixed pipeline, so the engine runs ``4L = 128`` drain clocks plus its pipeline after the
+stream's last step. It reports itself busy until it has delivered step ``n - 1``.
+
+A step marked ``first`` starts a new stream and drops any result of an earlier stream that was not yet delivered, and a
+kill from the decoder drops them at once. Either way nothing of the earlier stream leaves the engine afterwards.
+
+Floating-point mode
+~~~~~~~~~~~~~~~~~~~
+
+In the model's floating-point mode the recursions, sums and LLRs are real numbers without saturation, the start and end
+metrics of a known state are 0 and ``10^5``, the minimum over an empty set is ``10^6``, and the extrinsic is
+``(llr - A) * scale / 16`` without rounding or clipping. Flags, windows and acquisitions are those of the fixed-point
+engine.
+
 Decode schedule
 ---------------
 
@@ -422,7 +550,7 @@ Value                     Definition
 ``w``                     ``N / S`` (a shift, ``S`` is a power of two)
 ``s_divides_n``           ``N mod S = 0``
 ``valid``                 every legality rule of the Interface specification holds, apart from ``s_divides_n``
-``generation``            increments by one on every commit, modulo 256
+``generation``            increments by one, modulo 256, on a commit that changes ``K``, the period or the mask
 ``enc_delta0``            ``(f1 + f2) mod N``, the first difference of ``pi`` at 0
 ``enc_dd``                ``2 f2 mod N``, the constant second difference
 ``qpp_*_pi``              ``pi(p_t)`` for ``p_t = (tW - 32) mod N``, as bank ``pi div W`` per lane and offset

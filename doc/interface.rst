@@ -289,20 +289,20 @@ Offset  Register          Access  Reset  Bits     Field            Description
 0x10    ``SLOT_CRC``      RW      0      [1:0]    ``LEN``          0 none, 1 CRC-16, 2 CRC-24, 3 CRC-32
 0x14    ``SLOT_POLY``     RW      0      [31:0]   ``POLY``         polynomial without the ``x^L`` term
 0x18    ``SLOT_OPTIONS``  RW      0      [4:0]    ``SCALE``        extrinsic scale in sixteenths
-0x18    ``SLOT_OPTIONS``  RW      0      [8]      ``RULE``         0 Hagenauer, 1 Battail
+0x18    ``SLOT_OPTIONS``  RW      0      [9:8]    ``ALGORITHM``    0 SOVA Hagenauer, 1 SOVA Battail, 2 max-log-MAP
 0x1C    ``SLOT_COMMIT``   WO      none   [0]      ``GO``           1 starts the commit
 0x20    ``SLOT_STATUS``   RO      0      [0]      ``COMMITTED``    the slot has been committed since reset
 0x20    ``SLOT_STATUS``   RO      0      [1]      ``VALID``        the active copy is legal
 0x20    ``SLOT_STATUS``   RO      0      [2]      ``S_DIVIDES_N``  ``N`` is a multiple of ``S``
 0x20    ``SLOT_STATUS``   RO      0      [3]      ``BUSY``         a commit is waiting or running
-0x20    ``SLOT_STATUS``   RO      0      [15:8]   ``GENERATION``   commit count, modulo 256
+0x20    ``SLOT_STATUS``   RO      0      [15:8]   ``GENERATION``   frame generation, modulo 256
 0x20    ``SLOT_STATUS``   RO      0      [30:16]  ``N``            kept bits over ``K + 4`` steps
 ======  ================  ======  =====  =======  ===============  =============================================
 
 One commit engine serves the four slots. A commit takes at most 1,500 cycles, and commits waiting at the same time run
 lowest slot first. ``BUSY`` is set from the ``COMMIT`` write until that slot's commit ends. A commit ends on a clock
 edge. In the first cycle after that edge the active copy and the derived values are the new ones, ``BUSY`` is clear,
-``COMMITTED`` is set, ``GENERATION`` has incremented and ``VALID``, ``S_DIVIDES_N`` and ``N`` describe the new copy. In
+``COMMITTED`` is set, ``GENERATION`` has its new value and ``VALID``, ``S_DIVIDES_N`` and ``N`` describe the new copy. In
 the cycle before the edge all of them still show the old state. An APB read whose setup cycle is the first cycle of the
 new state returns it, and a job whose check cycle is the first cycle of the new state latches the new copy. ``N`` reads 0
 when ``K`` is above 8192 or ``PERIOD`` is outside 1 to 8.
@@ -314,7 +314,17 @@ CRC length (0, 16, 24 or 32):
 * ``1 <= P <= 8``, mask bits at and above ``2P`` are 0, and every step keeps at least one bit
 * ``5P <= 4 kappa`` (rate at most 4/5)
 * ``f1 < N`` and ``f2 < N``
-* ``SCALE <= 16``.
+* ``SCALE <= 16``
+* ``ALGORITHM <= 2``.
+
+``ALGORITHM`` selects the engine of every job that latches the copy. Values 0 and 1 decode with the SOVA engines and
+the Hagenauer or Battail rule, and value 2 with the max-log-MAP engines (Decoding algorithm, section Max-log-MAP engine).
+ENCODE jobs ignore it.
+
+``GENERATION`` increments by one, modulo 256, on a commit whose new copy differs from the active copy in ``K``,
+``PERIOD`` or ``MASK``, the fields that shape a captured frame. A commit that changes only decode fields (``F1``,
+``F2``, ``LEN``, ``POLY``, ``SCALE`` or ``ALGORITHM``) leaves ``GENERATION`` as it is, so frames already captured on the
+slot stay valid and decode with the new fields, which apply from the next job's check.
 
 That ``pi`` is a permutation of ``0 .. N-1`` is your responsibility. Bits of ``POLY`` at and above ``L`` are ignored.
 A job on a slot that is not committed, not valid or whose ``S_DIVIDES_N`` is 0 completes with DESC_ERR.
@@ -649,8 +659,10 @@ two ``ABORT`` writes for one job         the first stops the job and the second 
 ``ABORT`` with no job in flight          no effect
 ``TABLE_COMMIT`` while a job runs        the commit stays pending until no job is in flight. A job fetched
                                          meanwhile runs on the old table
-slot commit after capture, before check  the job completes with DESC_ERR and releases the frame. The next frame
-                                         is captured and decoded with the new copy
+slot commit after capture, before check  with a new ``K``, ``PERIOD`` or ``MASK`` the job completes with DESC_ERR
+                                         and releases the frame, and the next frame is captured and decoded with
+                                         the new copy. A commit of decode fields only drops no frame, and the
+                                         job decodes its frame with the new fields
 commit of the receive slot mid-frame     the frame keeps the ``N`` and generation of the copy that was active
                                          when its starting marker was decided. A DECODE job that latched the
                                          new copy completes with DESC_ERR on it

@@ -429,6 +429,8 @@ module rsc_decoder
     assign siso.in_known_start = siso.in_valid && ((mode == MODE_OUTER) ? gear_known : in_known[t]);
     assign siso.in_last = siso.in_valid && ((mode == MODE_OUTER) ? gear_last : in_last[t]);
     assign siso.in_flush = (mode == MODE_OUTER) ? gear_flush : in_flush[t];
+    assign siso.in_end = siso.in_last;
+    assign siso.kill = feed_kill;
     assign siso.in_llr_a = (mode == MODE_OUTER) ? gear_a : in_a[t];
     assign siso.in_llr_b = (mode == MODE_OUTER) ? gear_b : in_b[t];
     assign siso.in_tag = (mode == MODE_OUTER) ? gear_tag : in_tag[t];
@@ -449,7 +451,9 @@ module rsc_decoder
     assign res_ext_b[t]   = siso.out_ext_b;
 
     logic unused_hard_c1;
+    logic unused_busy;
     assign unused_hard_c1 = siso.out_hard_c[1];
+    assign unused_busy = siso.busy;
 
     rsc_out_gearbox #(
         .DEC_DEPTH(DEC_DEPTH)

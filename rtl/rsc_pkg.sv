@@ -111,6 +111,19 @@ package rsc_pkg;
     RULE_BATTAIL   = 1'b1
   } rel_rule_e;
 
+  // Decoding algorithm of a slot, bit 0 is the SOVA rule
+  typedef enum logic [1:0] {
+    ALG_SOVA_HAGENAUER = 2'd0,
+    ALG_SOVA_BATTAIL   = 2'd1,
+    ALG_MAX_LOG_MAP    = 2'd2
+  } algorithm_e;
+
+  // Max-log-MAP engine sizes
+  localparam int unsigned MAP_WINDOW = 32;
+  localparam int unsigned MAP_BANKS = 4;
+  localparam int unsigned MAP_SUM_W = 10;
+  localparam int unsigned MAP_LLR_W = MAP_SUM_W + 1;
+
   // Descriptor, 32 bytes in four little-endian 64-bit words
   typedef struct packed {
     logic [63:0] reserved3;

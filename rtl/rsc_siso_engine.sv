@@ -14,6 +14,13 @@ module rsc_siso_engine
     llr_t prior_b;
   } step_info_t;
 
+  // Run only on steps and flush clocks, so the stream end and a kill need no action
+  logic unused_end;
+  logic unused_kill;
+  assign unused_end = siso.in_end;
+  assign unused_kill = siso.kill;
+  assign siso.busy = 1'b0;
+
   // Register the half configuration
   siso_mode_e mode;
   rel_rule_e rule;

@@ -16,9 +16,14 @@ interface rsc_siso_if
   logic in_known_start;
   logic in_last;
   logic in_flush;
+  logic in_end;
   llr_t in_llr_a;
   llr_t in_llr_b;
   logic [SISO_TAG_W-1:0] in_tag;
+
+  // Stream abandon, and steps still to deliver without further input
+  logic kill;
+  logic busy;
 
   // Decided step output, in step order
   logic out_valid;
@@ -38,9 +43,12 @@ interface rsc_siso_if
       output in_known_start,
       output in_last,
       output in_flush,
+      output in_end,
       output in_llr_a,
       output in_llr_b,
       output in_tag,
+      output kill,
+      input busy,
       input out_valid,
       input out_tag,
       input out_hard_m,
@@ -59,9 +67,12 @@ interface rsc_siso_if
       input in_known_start,
       input in_last,
       input in_flush,
+      input in_end,
       input in_llr_a,
       input in_llr_b,
       input in_tag,
+      input kill,
+      output busy,
       output out_valid,
       output out_tag,
       output out_hard_m,

@@ -515,6 +515,8 @@ module rsc_siso_tb
     siso.in_known_start = 1'b0;
     siso.in_last = 1'b0;
     siso.in_flush = 1'b0;
+    siso.in_end = 1'b0;
+    siso.kill = 1'b0;
     siso.in_llr_a = '0;
     siso.in_llr_b = '0;
     siso.in_tag = '0;

@@ -43,6 +43,8 @@ module rsc_siso_engine_pnr
   assign siso.in_known_start = in_known_start;
   assign siso.in_last = in_last;
   assign siso.in_flush = in_flush;
+  assign siso.in_end = in_last;
+  assign siso.kill = 1'b0;
   assign siso.in_llr_a = in_llr_a;
   assign siso.in_llr_b = in_llr_b;
   assign siso.in_tag = in_tag;
@@ -54,6 +56,9 @@ module rsc_siso_engine_pnr
   assign out_hard_c = siso.out_hard_c;
   assign out_ext_a = siso.out_ext_a;
   assign out_ext_b = siso.out_ext_b;
+
+  logic unused_busy;
+  assign unused_busy = siso.busy;
 
   rsc_siso_engine u_siso_engine (
       .clk  (clk),
