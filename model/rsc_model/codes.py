@@ -105,6 +105,7 @@ OUTER = {
     "ff_16": (feedforward([1, 0, 0, 1, 1], [1, 1, 1, 0, 1], 4), 4),
     "rsc_16": (recursive_systematic([1, 0, 0, 1, 1], [1, 1, 1, 0, 1], 4), 4),
     "rsc_16_msb": (msb_numbering(recursive_systematic([1, 0, 0, 1, 1], [1, 1, 1, 0, 1], 4), 4), 4),
+    "ff_7_6": (feedforward([1, 1, 1], [0, 1, 1], 2), 2),
 }
 
 INNER = {

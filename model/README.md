@@ -14,6 +14,7 @@ It needs Python 3 and NumPy only.
 | `encoder.py` | CRC append, outer code with tail, puncturing, interleaving, inner code, marker |
 | `channel.py` | modulation, AWGN, quantiser, receive path combining |
 | `siso.py` | SOVA engine, window runner and clock-level engine |
+| `map_siso.py` | max-log-MAP engine on the stream's windows (`run_stream`) |
 | `decoder.py` | decode schedule for `S` engines, stopping and status |
 | `vectors.py` | test vector writer |
 | `curves.py` | BER of the fixed-point and floating-point decoders |
@@ -58,6 +59,7 @@ previous inner half. It exists only to compare the two schedules. `--include FIL
 | `ff_2` | outer | 1 | feedforward (1 + D, 1) |
 | `ff_8` | outer | 3 | feedforward (1 + D + D^3, 1 + D + D^2 + D^3) |
 | `ff_16` | outer | 4 | feedforward (1 + D^3 + D^4, 1 + D + D^2 + D^4) |
+| `ff_7_6` | outer | 2 | feedforward (1 + D + D^2, D + D^2), whose second code bit depends only on the state |
 | `rsc_16`, `rsc_16_msb` | outer | 4 | recursive systematic (1, (1 + D + D^2 + D^4)/(1 + D^3 + D^4)), both numberings |
 | `acc` | inner | 1 | accumulator 1/(1 + D) (default inner code) |
 | `rec_7` | inner | 2 | 1/(1 + D + D^2) in direct form |
