@@ -5,7 +5,7 @@ import os
 import sys
 import time
 
-TESTS = ["test_crc", "test_trellis", "test_siso", "test_decode", "test_inner", "test_vectors"]
+TESTS = ["test_crc", "test_trellis", "test_siso", "test_map", "test_decode", "test_inner", "test_vectors"]
 
 
 def main():
