@@ -57,7 +57,7 @@ def case_items(slot, spec, inner_name, engines):
     peak = 64 * 16
     return [("k", slot.k), ("period", slot.period), ("mask", slot.mask), ("f1", slot.f1), ("f2", slot.f2),
             ("crc_len", qpp.CRC_CODES[CRC_LEN]), ("crc_poly", slot.crc_poly), ("scale", slot.scale),
-            ("rule", slot.rule), ("nu_outer", outer_nu), ("nu_inner", inner_nu), ("marker_hi", MARKER >> 32),
+            ("rule", slot.algorithm), ("nu_outer", outer_nu), ("nu_inner", inner_nu), ("marker_hi", MARKER >> 32),
             ("marker_lo", MARKER & 0xffffffff), ("acquire", int(0.6 * peak)), ("track", int(0.5 * peak)),
             ("misses", 3), ("jobs", 1), ("preamble", PREAMBLE), ("n", slot.n), ("weight_a", 8), ("weight_b", 8),
             ("enable_a", 1), ("enable_b", 1), ("same", 0), ("engines", engines)]

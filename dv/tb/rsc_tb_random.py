@@ -131,8 +131,8 @@ def draw_slot(rng, engines, long_allowed, seed):
     crc_len = int(rng.choice(CRC_LENGTHS))
     k = draw_k(rng, period, mask, crc_len, engines, long_allowed)
     scale = int(rng.integers(8, 17)) if rng.random() < 0.8 else int(rng.integers(0, 17))
-    rule = int(rng.integers(0, 2))
-    slot = qpp.Slot(k=k, period=period, mask=mask, crc_len=crc_len, scale=scale, rule=rule)
+    algorithm = int(rng.integers(0, 2))
+    slot = qpp.Slot(k=k, period=period, mask=mask, crc_len=crc_len, scale=scale, algorithm=algorithm)
     if crc_len:
         slot.crc_poly = crc.POLY_DEFAULT[crc_len] if rng.random() < 0.6 else int(rng.integers(1, 1 << crc_len)) | 1
     slot.f1, slot.f2 = qpp.pick_qpp(slot.n, seed)
@@ -143,7 +143,7 @@ def draw_slot(rng, engines, long_allowed, seed):
 def slot_text(slot, rate):
     return ("K %d, P %d mask 0x%x (rate %s), N %d, f1 %d f2 %d, CRC %d poly 0x%x, scale %d, %s" %
             (slot.k, slot.period, slot.mask, rate, slot.n, slot.f1, slot.f2, slot.crc_len, slot.crc_poly,
-             slot.scale, "Battail" if slot.rule else "Hagenauer"))
+             slot.scale, "Battail" if slot.algorithm else "Hagenauer"))
 
 
 def decode_work(slot, engines, max_iter):
@@ -319,7 +319,7 @@ def draw_phase(rng, engines, folder, number, draw_seed, work_left):
         items += [("slot%d_k" % s, slot.k), ("slot%d_period" % s, slot.period), ("slot%d_mask" % s, slot.mask),
                   ("slot%d_f1" % s, slot.f1), ("slot%d_f2" % s, slot.f2),
                   ("slot%d_crc_len" % s, qpp.CRC_CODES[slot.crc_len]), ("slot%d_crc_poly" % s, slot.crc_poly),
-                  ("slot%d_scale" % s, slot.scale), ("slot%d_rule" % s, slot.rule), ("slot%d_n" % s, slot.n)]
+                  ("slot%d_scale" % s, slot.scale), ("slot%d_rule" % s, slot.algorithm), ("slot%d_n" % s, slot.n)]
     write(os.path.join(folder, "case.txt"), ["%s %x" % item for item in items])
     write(os.path.join(folder, "outer.hex"), ["%03x" % edge_value(*row) for row in outer_rows])
     write(os.path.join(folder, "inner.hex"), ["%03x" % edge_value(*row) for row in inner_rows])

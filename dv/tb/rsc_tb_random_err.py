@@ -328,7 +328,7 @@ def draw_phase(rng, engines, folder, number, draw_seed, work_left):
         items += [("slot%d_k" % s, slot.k), ("slot%d_period" % s, slot.period), ("slot%d_mask" % s, slot.mask),
                   ("slot%d_f1" % s, slot.f1), ("slot%d_f2" % s, slot.f2),
                   ("slot%d_crc_len" % s, qpp.CRC_CODES[slot.crc_len]), ("slot%d_crc_poly" % s, slot.crc_poly),
-                  ("slot%d_scale" % s, slot.scale), ("slot%d_rule" % s, slot.rule),
+                  ("slot%d_scale" % s, slot.scale), ("slot%d_rule" % s, slot.algorithm),
                   ("slot%d_n" % s, slot.n)]
     write(os.path.join(folder, "case.txt"), ["%s %x" % item for item in items])
     write(os.path.join(folder, "outer.hex"), ["%03x" % edge_value(*row) for row in outer_rows])

@@ -19,7 +19,7 @@ OP_ENCODE = 2
 PREAMBLE = 2
 CLEAN_EBN0 = 40.0
 
-# Slot settings: K, rate, CRC length, POLY register value, scale and rule. The slots of one case that carry DECODE
+# Slot settings: K, rate, CRC length, POLY register value, scale and algorithm. The slots of one case that carry DECODE
 # jobs share N, so the synchronizer keeps its lock when the receive slot changes between frames. High POLY bits at
 # and above L are written on purpose, since the commit must ignore them.
 SLOTS = {
@@ -105,9 +105,9 @@ def job_list(case):
 def make_slots(case, engines, seed):
     slots = []
     registers = []
-    for number, (k, rate, length, poly, scale, rule) in enumerate(SLOTS[case]):
+    for number, (k, rate, length, poly, scale, algorithm) in enumerate(SLOTS[case]):
         period, mask = qpp.RATES[rate]
-        slot = qpp.Slot(k=k, period=period, mask=mask, crc_len=length, scale=scale, rule=rule)
+        slot = qpp.Slot(k=k, period=period, mask=mask, crc_len=length, scale=scale, algorithm=algorithm)
         slot.crc_poly = poly & ((1 << length) - 1) if length else 0
         slot.f1, slot.f2 = qpp.pick_qpp(slot.n, seed + 17 * number)
         if not slot.legal() or slot.n % engines:
@@ -137,9 +137,9 @@ def main():
     if any(slots[job[1]].n != n for job in decodes):
         sys.exit("the frames of case %s differ in N" % args.case)
     for number, slot in enumerate(slots):
-        say("slot %d: K %d, P %d mask 0x%x, N %d, f1 %d f2 %d, CRC %d poly 0x%x (register 0x%08x), scale %d, rule %d" %
+        say("slot %d: K %d, P %d mask 0x%x, N %d, f1 %d f2 %d, CRC %d poly 0x%x (register 0x%08x), scale %d, algorithm %d" %
             (number, slot.k, slot.period, slot.mask, slot.n, slot.f1, slot.f2, slot.crc_len, slot.crc_poly,
-             registers[number], slot.scale, slot.rule))
+             registers[number], slot.scale, slot.algorithm))
 
     # Stream: preamble frames on the first receive slot, one frame per DECODE job, then a closing frame
     first_rx = decodes[0][1]
@@ -205,7 +205,7 @@ def main():
                   ("slot%d_mask" % number, slot.mask), ("slot%d_f1" % number, slot.f1),
                   ("slot%d_f2" % number, slot.f2), ("slot%d_crc_len" % number, qpp.CRC_CODES[slot.crc_len]),
                   ("slot%d_crc_poly" % number, registers[number]), ("slot%d_scale" % number, slot.scale),
-                  ("slot%d_rule" % number, slot.rule), ("slot%d_n" % number, slot.n)]
+                  ("slot%d_rule" % number, slot.algorithm), ("slot%d_n" % number, slot.n)]
     for number, slot_number in enumerate(frame_slots):
         items += [("frame%d_slot" % number, slot_number)]
     write(os.path.join(args.out, "case.txt"), ["%s %x" % item for item in items])

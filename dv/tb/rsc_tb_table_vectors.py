@@ -98,7 +98,7 @@ def main():
     peak = 64 * 8
     items = [("k", slot.k), ("period", slot.period), ("mask", slot.mask), ("f1", slot.f1), ("f2", slot.f2),
              ("crc_len", qpp.CRC_CODES[slot.crc_len]), ("crc_poly", slot.crc_poly), ("scale", slot.scale),
-             ("rule", slot.rule), ("n", slot.n), ("enable_a", 1), ("enable_b", 0), ("marker_hi", MARKER >> 32),
+             ("rule", slot.algorithm), ("n", slot.n), ("enable_a", 1), ("enable_b", 0), ("marker_hi", MARKER >> 32),
              ("marker_lo", MARKER & 0xffffffff), ("acquire", int(0.6 * peak)), ("track", int(0.5 * peak)),
              ("misses", 3), ("preamble", PREAMBLE), ("frames", len(frame_codes)), ("frame_len", 64 + slot.n),
              ("lines", len(lines))]

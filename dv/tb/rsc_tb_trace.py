@@ -71,7 +71,7 @@ def main():
         chan = [int(line) for line in handle if line.strip()]
     slot = qpp.Slot(k=fields["k"], period=fields["period"], mask=fields["mask"], f1=fields["f1"], f2=fields["f2"],
                     crc_len=CRC_BITS[fields["crc_len"]], crc_poly=fields["crc_poly"], scale=fields["scale"],
-                    rule=fields["rule"])
+                    algorithm=fields["rule"])
     if len(chan) != slot.n:
         sys.exit("chan_read.txt has %d values, N is %d" % (len(chan), slot.n))
     outer = unpack_trellis(fields["outer"])

@@ -109,7 +109,7 @@ def main():
     peak = 64 * 8 * (wa * ea + wb * eb) // 8
     case = [("k", slot.k), ("period", slot.period), ("mask", slot.mask), ("f1", slot.f1), ("f2", slot.f2),
             ("crc_len", qpp.CRC_CODES[crc_len]), ("crc_poly", slot.crc_poly), ("scale", slot.scale),
-            ("rule", slot.rule), ("nu_outer", outer_nu), ("nu_inner", inner_nu), ("marker_hi", MARKER >> 32),
+            ("rule", slot.algorithm), ("nu_outer", outer_nu), ("nu_inner", inner_nu), ("marker_hi", MARKER >> 32),
             ("marker_lo", MARKER & 0xffffffff), ("acquire", int(0.6 * peak)), ("track", int(0.5 * peak)),
             ("misses", 3), ("jobs", jobs), ("preamble", preamble), ("n", slot.n), ("weight_a", wa),
             ("weight_b", wb), ("enable_a", ea), ("enable_b", eb), ("same", int(spec.get("same", False)))]

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import crc
+from .map_siso import MAX_LOG_MAP, run_stream
 from .qpp import WARMUP_INNER, WARMUP_OUTER, Punctured, pi
 from .siso import run_windows
 
@@ -85,6 +86,14 @@ class DecodeResult:
     per_iteration: list = field(default_factory=list)
 
 
+def run_engine(trellis, mode, slot, a, b, length, known, last, fixed, start_state=0):
+    """Run the engine of the slot's algorithm on one stream per lane; last marks a stream that ends the trellis."""
+    if slot.algorithm == MAX_LOG_MAP:
+        terminated = np.asarray(last, dtype=bool) & (mode == "outer")
+        return run_stream(trellis, mode, slot.scale, a, b, length, known, terminated, fixed, start_state)
+    return run_windows(trellis, mode, slot.algorithm, slot.scale, a, b, length, known, last, fixed, start_state)
+
+
 def _lanes(values, frames, engines):
     return values.reshape(frames * engines, -1)
 
@@ -106,9 +115,8 @@ def inner_half(schedule, slot, inner, chan, e_o2i, first_half, fixed=True):
     engines = schedule.engines
     pos = schedule.inner_pos
     a, b = _inner_inputs(schedule, chan, e_o2i, pos, first_half)
-    result = run_windows(inner, "inner", slot.rule, slot.scale, a, b,
-                         np.tile(schedule.inner_length, frames), np.tile(schedule.inner_known, frames),
-                         np.tile(schedule.inner_last, frames), fixed)
+    result = run_engine(inner, "inner", slot, a, b, np.tile(schedule.inner_length, frames),
+                        np.tile(schedule.inner_known, frames), np.tile(schedule.inner_last, frames), fixed)
     tt, kk = np.nonzero(schedule.inner_owned)
     delivered = result["delivered"].reshape(frames, engines, -1)
     assert delivered[:, tt, kk].all()
@@ -136,9 +144,8 @@ def start_windows(schedule, slot, inner, chan, e_o2i, starts, first_half, fixed)
     engines = schedule.engines
     w = schedule.w
     a, b = _inner_inputs(schedule, chan, e_o2i, schedule.start_pos, first_half)
-    result = run_windows(inner, "inner", slot.rule, slot.scale, a, b,
-                         np.tile(schedule.start_length, frames), True, np.tile(schedule.start_last, frames), fixed,
-                         np.asarray(starts).reshape(-1))
+    result = run_engine(inner, "inner", slot, a, b, np.tile(schedule.start_length, frames), True,
+                        np.tile(schedule.start_last, frames), fixed, np.asarray(starts).reshape(-1))
     assert result["delivered"][:, :w].all()
     return [result[name].reshape(frames, engines, -1)[:, :, :w] for name in ("ext_a", "hm", "hc0")]
 
@@ -188,9 +195,9 @@ def outer_half(schedule, slot, outer, e_i2o, fixed=True):
     idx1 = schedule.outer_idx1
     a = np.where(idx0 >= 0, e_i2o[:, np.maximum(idx0, 0)], 0)
     b = np.where(idx1 >= 0, e_i2o[:, np.maximum(idx1, 0)], 0)
-    result = run_windows(outer, "outer", slot.rule, slot.scale, _lanes(a, frames, engines), _lanes(b, frames, engines),
-                         np.tile(schedule.outer_length, frames), np.tile(schedule.outer_known, frames),
-                         np.tile(schedule.outer_last, frames), fixed)
+    result = run_engine(outer, "outer", slot, _lanes(a, frames, engines), _lanes(b, frames, engines),
+                        np.tile(schedule.outer_length, frames), np.tile(schedule.outer_known, frames),
+                        np.tile(schedule.outer_last, frames), fixed)
     delivered = result["delivered"].reshape(frames, engines, -1)
     ext_a = result["ext_a"].reshape(frames, engines, -1)
     ext_b = result["ext_b"].reshape(frames, engines, -1)

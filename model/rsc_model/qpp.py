@@ -5,6 +5,8 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import crc as crc_mod
+from .map_siso import MAX_LOG_MAP
+from .siso import BATTAIL, HAGENAUER
 
 K_MIN = 64
 K_MAX = 8192
@@ -13,6 +15,8 @@ WARMUP_INNER = 32
 WARMUP_OUTER = 64
 CRC_LENGTHS = {"none": 0, "16": 16, "24": 24, "32": 32}
 CRC_CODES = {0: 0, 16: 1, 24: 2, 32: 3}
+ALGORITHMS = {"hagenauer": HAGENAUER, "battail": BATTAIL, "map": MAX_LOG_MAP}
+ALGORITHM_MAX = max(ALGORITHMS.values())
 
 RATES = {
     "1/2": (1, 0x03),
@@ -83,7 +87,7 @@ class Slot:
     crc_len: int = 0
     crc_poly: int = 0
     scale: int = 12
-    rule: int = 0
+    algorithm: int = 0
 
     def keeps(self, steps):
         """Return keep0[s], keep1[s] for the given number of steps."""
@@ -119,7 +123,7 @@ class Slot:
         n = self.n
         if self.f1 >= n or self.f2 >= n:
             return False
-        return self.scale <= 16
+        return self.scale <= 16 and self.algorithm <= ALGORITHM_MAX
 
 
 class Punctured:
@@ -208,10 +212,10 @@ def legal_k(period, mask, engines, crc_len=0):
     return [int(x) for x in k[n % engines == 0]]
 
 
-def slot_for(k, rate, crc_len=0, crc_poly=None, scale=12, rule=0, seed=0):
+def slot_for(k, rate, crc_len=0, crc_poly=None, scale=12, algorithm=0, seed=0):
     """Build a slot for a rate name with a valid permutation polynomial."""
     period, mask = RATES[rate]
-    slot = Slot(k=k, period=period, mask=mask, crc_len=crc_len, scale=scale, rule=rule)
+    slot = Slot(k=k, period=period, mask=mask, crc_len=crc_len, scale=scale, algorithm=algorithm)
     if crc_len:
         slot.crc_poly = crc_poly if crc_poly is not None else crc_mod.POLY_DEFAULT[crc_len]
     slot.f1, slot.f2 = pick_qpp(slot.n, seed)

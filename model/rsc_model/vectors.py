@@ -117,7 +117,7 @@ def slot_items(slot, engines):
     items = [("k", slot.k), ("punct_period", slot.period), ("punct_mask", "0x%04x" % slot.mask),
              ("qpp_f1", slot.f1), ("qpp_f2", slot.f2), ("crc_len", slot.crc_len),
              ("crc_len_code", qpp.CRC_CODES[slot.crc_len]), ("crc_poly", "0x%08x" % slot.crc_poly),
-             ("scale", slot.scale), ("rule", slot.rule), ("s", engines)]
+             ("scale", slot.scale), ("rule", slot.algorithm), ("s", engines)]
     for key in ("valid", "s_divides_n", "n", "w", "enc_delta0", "enc_dd", "qpp_bank_pi", "qpp_off_pi",
                 "qpp_bank_delta", "qpp_off_delta", "qpp_bank_dd", "qpp_off_dd", "rd_step", "rd_phase",
                 "own_step"):
@@ -130,9 +130,10 @@ def slot_from_args(args):
     crc_len = qpp.CRC_LENGTHS[args.crc]
     if args.period is not None:
         slot = qpp.Slot(k=args.k, period=args.period, mask=int(args.mask, 0), crc_len=crc_len,
-                        crc_poly=crc.POLY_DEFAULT.get(crc_len, 0), scale=args.scale, rule=RULES[args.rule])
+                        crc_poly=crc.POLY_DEFAULT.get(crc_len, 0), scale=args.scale, algorithm=RULES[args.rule])
     else:
-        slot = qpp.slot_for(args.k, args.rate, crc_len, scale=args.scale, rule=RULES[args.rule], seed=args.seed)
+        slot = qpp.slot_for(args.k, args.rate, crc_len, scale=args.scale, algorithm=RULES[args.rule],
+                                seed=args.seed)
     if args.poly is not None:
         slot.crc_poly = int(args.poly, 0)
     if args.f1 is not None:

@@ -2,7 +2,18 @@
 
 import numpy as np
 
+import scalar_map
 import scalar_siso
+
+MAX_LOG_MAP = 2
+
+
+def run_engine(trellis, mode, slot, a, b, known, last):
+    """Return [(step, hm, hc1, hc0, ext_a, ext_b)] of the slot's engine over one window."""
+    if slot.algorithm == MAX_LOG_MAP:
+        rows = scalar_map.run_stream(trellis, mode, slot.scale, a, b, known, last and mode == "outer")
+        return [row[:6] for row in rows]
+    return scalar_siso.run_window(trellis, mode, slot.algorithm, slot.scale, a, b, known, last)
 
 
 def kept_bits(slot):
@@ -46,9 +57,8 @@ def first_inner_half(slot, inner, chan, engines, perm):
         last = min(t * w + w + 31, n - 1)
         positions = list(range(t * w, last + 1))
         state = 0
-        for step, hm, hc1, hc0, ext_a, ext_b in scalar_siso.run_window(
-                inner, "inner", slot.rule, slot.scale, [0] * len(positions), [int(chan[i]) for i in positions],
-                True, last == n - 1):
+        for step, hm, hc1, hc0, ext_a, ext_b in run_engine(
+                inner, "inner", slot, [0] * len(positions), [int(chan[i]) for i in positions], True, last == n - 1):
             if step < w:
                 raw[t * w + step] = ext_a
                 state = edge_leaving(inner, state, input_bit=hm)[2]
@@ -99,8 +109,8 @@ def decode(slot, outer, inner, chan, engines, iterations):
                 positions = list(range(first, last + 1))
                 a = [0 if iteration == 0 else e_o2i[perm[i]] for i in positions]
                 b = [int(chan[i]) for i in positions]
-                for step, hm, hc1, hc0, ext_a, ext_b in scalar_siso.run_window(
-                        inner, "inner", slot.rule, slot.scale, a, b, first == 0, last == n - 1):
+                for step, hm, hc1, hc0, ext_a, ext_b in run_engine(
+                        inner, "inner", slot, a, b, first == 0, last == n - 1):
                     i = positions[step]
                     if t * w <= i < t * w + w:
                         e_i2o[perm[i]] = ext_a
@@ -112,8 +122,8 @@ def decode(slot, outer, inner, chan, engines, iterations):
             steps = list(range(s_first, s_last + 1))
             a = [0 if kept[s][0] is None else e_i2o[kept[s][0]] for s in steps]
             b = [0 if kept[s][1] is None else e_i2o[kept[s][1]] for s in steps]
-            for step, hm, hc1, hc0, ext_a, ext_b in scalar_siso.run_window(
-                    outer, "outer", slot.rule, slot.scale, a, b, s_first == 0, s_last == len(kept) - 1):
+            for step, hm, hc1, hc0, ext_a, ext_b in run_engine(
+                    outer, "outer", slot, a, b, s_first == 0, s_last == len(kept) - 1):
                 s = steps[step]
                 for index, value in zip(kept[s], (ext_a, ext_b)):
                     if index is not None and t * w <= index < t * w + w:

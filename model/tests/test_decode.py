@@ -30,12 +30,12 @@ def legal_near(k, rate, engines):
     return min(qpp.legal_k(period, mask, engines), key=lambda value: (abs(value - k), value))
 
 
-def noiseless(rng):
+def noiseless(rng, algorithm=0):
     failures = 0
     for k, rate, outer_name, inner_name, crc_len in CASES:
         for engines in (8, 2):
             size = legal_near(k, rate, engines)
-            slot = qpp.slot_for(size, rate, crc_len, seed=3)
+            slot = qpp.slot_for(size, rate, crc_len, algorithm=algorithm, seed=3)
             outer = codes.trellis(outer_name)
             inner = codes.trellis(inner_name)
             data = rng.integers(0, 2, (4, size - crc_len)).astype(np.uint8)
@@ -50,12 +50,12 @@ def noiseless(rng):
             expected_iters = 1 if crc_len else 2
             ok = ok and np.all(fixed.iters_used == expected_iters) and np.all(floating.iters_used == expected_iters)
             schedule = decoder.Schedule(slot, engines)
-            print("  K %4d N %4d W %4d rate %s S %d %s + %s: %s" %
-                  (size, slot.n, schedule.w, rate, engines, outer_name, inner_name, "ok" if ok else "wrong"),
+            print("  K %4d N %4d W %4d rate %s S %d %s + %s algorithm %d: %s" %
+                  (size, slot.n, schedule.w, rate, engines, outer_name, inner_name, algorithm, "ok" if ok else "wrong"),
                   flush=True)
             if not ok:
                 failures += 1
-                print("FAIL noiseless decode K %d rate %s S %d" % (size, rate, engines))
+                print("FAIL noiseless decode K %d rate %s S %d algorithm %d" % (size, rate, engines, algorithm))
     return failures
 
 
@@ -93,11 +93,15 @@ def stopping(rng):
 def against_scalar(rng):
     """Compare every extrinsic and decision of noisy frames with the scalar schedule."""
     failures = 0
-    for k, rate, outer_name, inner_name, engines, rule in ((64, "1/2", "ff75_lsb", "acc", 8, 0),
-                                                           (150, "2/3", "rsc_1_5_7", "rec_7_t", 2, 1),
-                                                           (124, "4/5", "rsc_16", "rec_8", 8, 0)):
+    for k, rate, outer_name, inner_name, engines, algorithm in ((64, "1/2", "ff75_lsb", "acc", 8, 0),
+                                                                (150, "2/3", "rsc_1_5_7", "rec_7_t", 2, 1),
+                                                                (124, "4/5", "rsc_16", "rec_8", 8, 0),
+                                                                (64, "1/2", "ff75_lsb", "acc", 8, 2),
+                                                                (150, "2/3", "ff_7_6", "rec_7_t", 2, 2),
+                                                                (124, "4/5", "rsc_16", "rec_8", 8, 2),
+                                                                (300, "3/4", "rsc_1_5_7", "rec_16", 2, 2)):
         size = legal_near(k, rate, engines)
-        slot = qpp.slot_for(size, rate, 16, scale=11, rule=rule, seed=5)
+        slot = qpp.slot_for(size, rate, 16, scale=11, algorithm=algorithm, seed=5)
         outer = codes.trellis(outer_name)
         inner = codes.trellis(inner_name)
         data = rng.integers(0, 2, (1, size - 16)).astype(np.uint8)
@@ -111,15 +115,17 @@ def against_scalar(rng):
                     and np.array_equal(record["decisions"][0], decisions))
             if not same:
                 failures += 1
-                print("FAIL scalar schedule K %d rate %s S %d iteration %d" % (size, rate, engines, iteration + 1))
+                print("FAIL scalar schedule K %d rate %s S %d algorithm %d iteration %d" %
+                      (size, rate, engines, algorithm, iteration + 1))
                 break
-        print("  K %d rate %s S %d: every extrinsic matches the scalar schedule" % (size, rate, engines), flush=True)
+        print("  K %d rate %s S %d algorithm %d: every extrinsic matches the scalar schedule" %
+              (size, rate, engines, algorithm), flush=True)
     return failures
 
 
 def main():
     rng = np.random.default_rng(31)
-    failures = noiseless(rng) + erasures() + stopping(rng) + against_scalar(rng)
+    failures = noiseless(rng) + erasures() + stopping(rng) + against_scalar(rng) + noiseless(rng, 2)
     print("%s test_decode" % ("PASS" if failures == 0 else "FAIL"))
     return failures
 

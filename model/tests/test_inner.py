@@ -8,7 +8,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from rsc_model import channel, codes, decoder, encoder, qpp  # noqa: E402
+from rsc_model import channel, codes, decoder, encoder, map_siso, qpp  # noqa: E402
 from rsc_model.siso import PM_MAX, FLOAT_BIG, Engine, run_windows  # noqa: E402
 from rsc_model.trellis import FEEDBACK, GENERAL, renumber  # noqa: E402
 import scalar_decode  # noqa: E402
@@ -156,6 +156,40 @@ def correction(rng):
     return failures
 
 
+def map_correction(rng):
+    """Max-log-MAP streams from state 0 equal those from the true state with the LLRs of flipped inputs negated."""
+    failures = 0
+    for fixed in (True, False):
+        for name in GENERAL_CODES:
+            trellis = codes.trellis(name)
+            next_state, out, _, _ = trellis.encoder_tables()
+            lanes, length = 48, 100
+            starts = rng.integers(1, trellis.states, lanes)
+            streams = rng.integers(1, length + 1, lanes)
+            z = np.zeros((lanes, length), dtype=np.uint8)
+            for lane in range(lanes):
+                state = int(starts[lane])
+                for i in range(length):
+                    u = int(rng.integers(0, 2))
+                    z[lane, i] = out[state, u] & 1
+                    state = int(next_state[state, u])
+            samples = channel.awgn(channel.modulate(z), 2.0, 0.5, rng)
+            b = np.clip(channel.quantise(samples), -31, 31) if fixed else samples * 8.0
+            zero_prior = np.zeros_like(b)
+            true_run, zero_run = [map_siso.run_stream(trellis, "inner", 16, zero_prior, b, streams, True, False, fixed,
+                                                      origin) for origin in (starts, 0)]
+            flips, _ = trellis.zero_walk(starts, length)
+            sign = np.where(flips == 1, -1, 1)
+            decided = zero_run["llr_m"] != 0
+            ok = np.array_equal(true_run["llr_m"], sign * zero_run["llr_m"])
+            ok = ok and np.array_equal(true_run["llr_c0"], zero_run["llr_c0"])
+            ok = ok and np.array_equal(true_run["ext_a"], sign * zero_run["ext_a"])
+            ok = ok and np.array_equal(true_run["hm"][decided], (zero_run["hm"] ^ flips)[decided])
+            failures += report(ok, "%s %s: max-log-MAP from state 0 with negated LLRs equals the decode from the true "
+                               "state on %d streams" % (name, "fixed" if fixed else "float", lanes))
+    return failures
+
+
 def noiseless(rng):
     failures = 0
     for name in GENERAL_CODES:
@@ -195,13 +229,16 @@ def noiseless(rng):
 def against_scalar(rng):
     """Compare every extrinsic and decision of noisy frames with the scalar schedule."""
     failures = 0
-    for k, rate, outer_name, inner_name, engines, rule, scale in ((64, "1/2", "ff75_lsb", "rec_4_n", 8, 0, 12),
-                                                                  (150, "2/3", "rsc_1_5_7", "rec_8_n", 2, 1, 11),
-                                                                  (124, "4/5", "rsc_16", "rec_16_n", 8, 0, 16),
-                                                                  (92, "4/5", "ff75_lsb", "rec_4_n_t", 8, 1, 13)):
+    for k, rate, outer_name, inner_name, engines, algorithm, scale in ((64, "1/2", "ff75_lsb", "rec_4_n", 8, 0, 12),
+                                                                       (150, "2/3", "rsc_1_5_7", "rec_8_n", 2, 1, 11),
+                                                                       (124, "4/5", "rsc_16", "rec_16_n", 8, 0, 16),
+                                                                       (92, "4/5", "ff75_lsb", "rec_4_n_t", 8, 1, 13),
+                                                                       (64, "1/2", "ff75_lsb", "rec_4_n", 8, 2, 12),
+                                                                       (150, "2/3", "rsc_1_5_7", "rec_8_n", 2, 2, 11),
+                                                                       (124, "4/5", "rsc_16", "rec_16_n", 8, 2, 16)):
         period, mask = qpp.RATES[rate]
         size = min(qpp.legal_k(period, mask, engines), key=lambda value: (abs(value - k), value))
-        slot = qpp.slot_for(size, rate, 16, scale=scale, rule=rule, seed=5)
+        slot = qpp.slot_for(size, rate, 16, scale=scale, algorithm=algorithm, seed=5)
         outer = codes.trellis(outer_name)
         inner = codes.trellis(inner_name)
         data = rng.integers(0, 2, (1, size - 16)).astype(np.uint8)
@@ -215,14 +252,14 @@ def against_scalar(rng):
             same = same and (np.array_equal(record["e_i2o"][0], e_i2o) and np.array_equal(record["e_o2i"][0], e_o2i)
                              and np.array_equal(record["decisions"][0], decisions))
         failures += report(same and len(result.per_iteration) == 3,
-                           "K %d rate %s S %d W %d %s: every extrinsic matches the scalar schedule" %
-                           (size, rate, engines, slot.n // engines, inner_name))
+                           "K %d rate %s S %d W %d %s algorithm %d: every extrinsic matches the scalar schedule" %
+                           (size, rate, engines, slot.n // engines, inner_name, algorithm))
     return failures
 
 
 def main():
     rng = np.random.default_rng(47)
-    failures = classification() + phi() + correction(rng) + against_scalar(rng) + noiseless(rng)
+    failures = classification() + phi() + correction(rng) + against_scalar(rng) + noiseless(rng) + map_correction(rng)
     print("%s test_inner" % ("PASS" if failures == 0 else "FAIL"))
     return failures
 

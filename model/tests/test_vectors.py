@@ -78,7 +78,7 @@ def check_decode(folder):
         print("FAIL decisions written past iters_used")
     slot = qpp.Slot(k=int(cfg["k"]), period=int(cfg["punct_period"]), mask=int(cfg["punct_mask"], 16),
                     f1=int(cfg["qpp_f1"]), f2=int(cfg["qpp_f2"]), crc_len=int(cfg["crc_len"]),
-                    crc_poly=int(cfg["crc_poly"], 16), scale=int(cfg["scale"]), rule=int(cfg["rule"]))
+                    crc_poly=int(cfg["crc_poly"], 16), scale=int(cfg["scale"]), algorithm=int(cfg["rule"]))
     chan = np.array([row[0] for row in read_rows(os.path.join(out, "chan.txt"))])
     again = decoder.decode(slot, codes.trellis("rsc_1_5_7"), codes.trellis("rec_7_t"), chan[None], 2, 6, True, True)
     final = np.array([row[0] for row in read_rows(os.path.join(out, "dec_%d.txt" % iterations))])
