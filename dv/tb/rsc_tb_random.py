@@ -23,6 +23,10 @@ CRC_LENGTHS = (0, 16, 24, 32)
 OP_DECODE = 1
 OP_ENCODE = 2
 
+# Slot algorithms a draw picks from (--algorithms), and their names
+ALGORITHMS = [0, 1]
+ALGORITHM_NAMES = {0: "Hagenauer", 1: "Battail", 2: "max-log-MAP"}
+
 # Lowest symbol SNR of a job frame, so that the markers are still found in lock
 ES_N0_MIN = -1.5
 
@@ -131,7 +135,7 @@ def draw_slot(rng, engines, long_allowed, seed):
     crc_len = int(rng.choice(CRC_LENGTHS))
     k = draw_k(rng, period, mask, crc_len, engines, long_allowed)
     scale = int(rng.integers(8, 17)) if rng.random() < 0.8 else int(rng.integers(0, 17))
-    algorithm = int(rng.integers(0, 2))
+    algorithm = ALGORITHMS[int(rng.integers(0, len(ALGORITHMS)))]
     slot = qpp.Slot(k=k, period=period, mask=mask, crc_len=crc_len, scale=scale, algorithm=algorithm)
     if crc_len:
         slot.crc_poly = crc.POLY_DEFAULT[crc_len] if rng.random() < 0.6 else int(rng.integers(1, 1 << crc_len)) | 1
@@ -143,7 +147,7 @@ def draw_slot(rng, engines, long_allowed, seed):
 def slot_text(slot, rate):
     return ("K %d, P %d mask 0x%x (rate %s), N %d, f1 %d f2 %d, CRC %d poly 0x%x, scale %d, %s" %
             (slot.k, slot.period, slot.mask, rate, slot.n, slot.f1, slot.f2, slot.crc_len, slot.crc_poly,
-             slot.scale, "Battail" if slot.algorithm else "Hagenauer"))
+             slot.scale, ALGORITHM_NAMES[slot.algorithm]))
 
 
 def decode_work(slot, engines, max_iter):
@@ -374,7 +378,9 @@ def main():
     parser.add_argument("build", choices=sorted(BUILDS))
     parser.add_argument("seed", type=int, help="draw seed, the run's SEED plus the test's offset")
     parser.add_argument("out")
+    parser.add_argument("--algorithms", default="0,1", help="slot algorithms to draw from, 2 for max-log-MAP")
     args = parser.parse_args()
+    ALGORITHMS[:] = [int(value) for value in args.algorithms.split(",")]
     engines = BUILDS[args.build]
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng([args.seed, engines])

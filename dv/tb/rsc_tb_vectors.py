@@ -16,7 +16,8 @@ from rsc_tb_trace import write_trace  # noqa: E402
 
 EBN0_DEFAULT = 3.0
 
-# Case table: K, rate, CRC length, frames, max_iter, stop mask (bit 0 CRC, bit 1 STABLE), Eb/N0 and options
+# Case table: K, rate, CRC length, frames, max_iter, stop mask (bit 0 CRC, bit 1 STABLE), Eb/N0 and options, among
+# them the slot algorithm (0 and 1 SOVA, 2 max-log-MAP)
 CASES = {
     "decode_single": dict(k=1024, rate="1/2", crc=16, jobs=1, max_iter=8, stop=3),
     "decode_b2b": dict(k=512, rate="1/2", crc=24, jobs=4, max_iter=6, stop=3),
@@ -48,14 +49,17 @@ def main():
     parser.add_argument("build", choices=sorted(BUILDS))
     parser.add_argument("seed", type=int)
     parser.add_argument("out")
+    parser.add_argument("--algorithm", choices=sorted(qpp.ALGORITHMS), default=None,
+                        help="slot algorithm in place of the case's")
     args = parser.parse_args()
 
     spec = CASES[args.case]
+    algorithm = qpp.ALGORITHMS[args.algorithm] if args.algorithm else spec.get("algorithm", 0)
     os.makedirs(args.out, exist_ok=True)
     engines = BUILDS[args.build]
     rng = np.random.default_rng(args.seed)
     crc_len = spec["crc"]
-    slot = qpp.slot_for(spec["k"], spec["rate"], crc_len, seed=args.seed)
+    slot = qpp.slot_for(spec["k"], spec["rate"], crc_len, algorithm=algorithm, seed=args.seed)
     if slot.n % engines:
         sys.exit("S = %d does not divide N = %d" % (engines, slot.n))
     outer = codes.trellis(codes.DEFAULT_OUTER)
@@ -67,8 +71,8 @@ def main():
     preamble = 2
     # One more frame after the jobs, whose marker closes the last job frame
     total = preamble + jobs + 1
-    say("vectors: %s, K %d N %d S %d, %d job frames after %d preamble frames, Eb/N0 %.1f dB" %
-        (args.case, slot.k, slot.n, engines, jobs, preamble, ebn0))
+    say("vectors: %s, K %d N %d S %d, algorithm %d, %d job frames after %d preamble frames, Eb/N0 %.1f dB" %
+        (args.case, slot.k, slot.n, engines, algorithm, jobs, preamble, ebn0))
 
     # Data, code bits and both channels, marker included
     data = rng.integers(0, 2, (total, slot.k - crc_len)).astype(np.uint8)

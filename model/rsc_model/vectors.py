@@ -9,10 +9,10 @@ import numpy as np
 
 from . import channel, codes, crc, encoder, qpp
 from .decoder import decode
+from .map_siso import MAX_LOG_MAP, run_stream
 from .siso import DEPTH, StepEngine
 from .trellis import edge_fields, edge_value, renumber
 
-RULES = {"hagenauer": 0, "battail": 1}
 BUILDS = {"large": 8, "small": 2}
 STATUS_NAMES = {0: "OK", 1: "CRC_FAIL"}
 
@@ -82,13 +82,15 @@ def cmd_siso(args):
         sys.exit("code %s is not an %s code" % (name, args.mode))
     trellis = codes.trellis(name)
     rng = np.random.default_rng(args.seed)
-    engine = StepEngine(trellis, args.mode, RULES[args.rule], args.scale)
+    algorithm = qpp.ALGORITHMS[args.algorithm]
     lines = []
     expected = []
     progress("siso: %s code %s, %d window(s) of %d steps, profile %s" %
              (args.mode, name, args.windows, args.steps, args.profile))
     for window in range(args.windows):
         a, b = siso_inputs(args.profile, args.mode, trellis, args.steps, rng)
+        if algorithm == MAX_LOG_MAP:
+            expected.extend(map_window(trellis, args, a, b, window * args.steps))
         for k in range(args.steps):
             last = int(args.last and k == args.steps - 1)
             while k and rng.random() < args.bubbles:
@@ -96,18 +98,28 @@ def cmd_siso(args):
             lines.append((1, int(k == 0), args.known, last, 0, int(a[k]), int(b[k])))
         if args.last:
             lines.extend([(0, 0, 0, 0, 1, 0, 0)] * (DEPTH - 1))
-    for line in lines:
-        expected.extend(engine.clock(*line))
+    if algorithm != MAX_LOG_MAP:
+        engine = StepEngine(trellis, args.mode, algorithm, args.scale)
+        for line in lines:
+            expected.extend(engine.clock(*line))
     os.makedirs(args.out, exist_ok=True)
     write_cfg(os.path.join(args.out, "cfg.txt"), [
         ("mode", args.mode), ("mode_bit", int(args.mode == "outer")), ("code", name), ("nu", nu),
-        ("rule", args.rule), ("rule_bit", RULES[args.rule]), ("scale", args.scale),
+        ("rule", args.algorithm), ("rule_bit", algorithm), ("scale", args.scale),
         ("trellis", "0x" + trellis.packed_hex()), ("edges", edge_list(name)),
         ("steps", args.steps), ("windows", args.windows), ("bubbles", args.bubbles), ("known", args.known), ("last", args.last),
         ("profile", args.profile), ("seed", args.seed), ("lines", len(lines)), ("outputs", len(expected))])
     write_lines(os.path.join(args.out, "steps.txt"), lines, "%d %d %d %d %d %d %d")
     write_lines(os.path.join(args.out, "expected.txt"), expected, "%d %d %d %d %d %d")
     progress("siso: wrote %d step lines and %d outputs to %s" % (len(lines), len(expected), args.out))
+
+
+def map_window(trellis, args, a, b, offset):
+    """Outputs of the max-log-MAP engine over one window, a stream that ends at its last step."""
+    terminated = bool(args.last) and args.mode == "outer"
+    result = run_stream(trellis, args.mode, args.scale, a[None], b[None], args.steps, bool(args.known), terminated)
+    return [(offset + s,) + tuple(int(result[name][0, s]) for name in ("hm", "hc1", "hc0", "ext_a", "ext_b"))
+            for s in range(args.steps)]
 
 
 # Slot and trellis derivations
@@ -130,9 +142,10 @@ def slot_from_args(args):
     crc_len = qpp.CRC_LENGTHS[args.crc]
     if args.period is not None:
         slot = qpp.Slot(k=args.k, period=args.period, mask=int(args.mask, 0), crc_len=crc_len,
-                        crc_poly=crc.POLY_DEFAULT.get(crc_len, 0), scale=args.scale, algorithm=RULES[args.rule])
+                        crc_poly=crc.POLY_DEFAULT.get(crc_len, 0), scale=args.scale,
+                        algorithm=qpp.ALGORITHMS[args.algorithm])
     else:
-        slot = qpp.slot_for(args.k, args.rate, crc_len, scale=args.scale, algorithm=RULES[args.rule],
+        slot = qpp.slot_for(args.k, args.rate, crc_len, scale=args.scale, algorithm=qpp.ALGORITHMS[args.algorithm],
                                 seed=args.seed)
     if args.poly is not None:
         slot.crc_poly = int(args.poly, 0)
@@ -382,7 +395,7 @@ def add_slot_args(parser):
     parser.add_argument("--crc", choices=sorted(qpp.CRC_LENGTHS), default="16")
     parser.add_argument("--poly", default=None)
     parser.add_argument("--scale", type=int, default=12)
-    parser.add_argument("--rule", choices=sorted(RULES), default="hagenauer")
+    parser.add_argument("--algorithm", "--rule", choices=sorted(qpp.ALGORITHMS), default="hagenauer")
     parser.add_argument("--build", choices=sorted(BUILDS), default="large")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
@@ -396,7 +409,7 @@ def main(argv=None):
     p.add_argument("--mode", choices=["inner", "outer"], required=True)
     p.add_argument("--nu", type=int, default=None)
     p.add_argument("--code", default=None)
-    p.add_argument("--rule", choices=sorted(RULES), default="hagenauer")
+    p.add_argument("--algorithm", "--rule", choices=sorted(qpp.ALGORITHMS), default="hagenauer")
     p.add_argument("--scale", type=int, default=12)
     p.add_argument("--steps", type=int, default=100)
     p.add_argument("--windows", type=int, default=1)

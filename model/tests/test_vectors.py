@@ -7,7 +7,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from rsc_model import codes, decoder, encoder, qpp, siso, vectors  # noqa: E402
+from rsc_model import codes, decoder, encoder, map_siso, qpp, siso, vectors  # noqa: E402
 
 REPO = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..")
 BUILD = os.environ.get("RSC_MODEL_BUILD", os.path.join(REPO, "build", "model"))
@@ -28,11 +28,19 @@ def read_hex(path):
         return [int(line, 16) for line in handle]
 
 
-def check_siso(folder):
+def replay(algorithm, trellis, mode, a, b):
+    """Outputs of one 90-step window of the siso vectors (unknown start, last step at the trellis end)."""
+    if algorithm == "map":
+        return map_siso.run_stream(trellis, mode, 11, a, b, 90, False, mode == "outer")
+    return siso.run_windows(trellis, mode, 1, 11, a, b, 90, 0, 1)
+
+
+def check_siso(folder, algorithm):
     failures = 0
-    for mode, code, profile in (("inner", "acc", "random"), ("outer", "ff_16", "ties"), ("outer", "rsc_1_5_7", "maxmag")):
-        out = os.path.join(folder, "siso_%s_%s" % (mode, code))
-        vectors.main(["siso", "--mode", mode, "--code", code, "--rule", "battail", "--scale", "11", "--steps", "90",
+    for mode, code, profile in (("inner", "acc", "random"), ("outer", "ff_16", "ties"), ("outer", "rsc_1_5_7", "maxmag"),
+                                ("outer", "ff_7_6", "codeword")):
+        out = os.path.join(folder, "siso_%s_%s_%s" % (mode, code, algorithm))
+        vectors.main(["siso", "--mode", mode, "--code", code, "--rule", algorithm, "--scale", "11", "--steps", "90",
                       "--windows", "2", "--known", "0", "--last", "1", "--seed", "4", "--profile", profile,
                       "--out", out])
         steps = np.array(read_rows(os.path.join(out, "steps.txt")))
@@ -45,7 +53,7 @@ def check_siso(folder):
         trellis = codes.trellis(code)
         for window in range(2):
             part = valid[90 * window:90 * (window + 1)]
-            result = siso.run_windows(trellis, mode, 1, 11, part[None, :, 5], part[None, :, 6], 90, 0, 1)
+            result = replay(algorithm, trellis, mode, part[None, :, 5], part[None, :, 6])
             for step in range(90):
                 row = expected[90 * window + step][1:]
                 got = [int(result[key][0, step]) for key in ("hm", "hc1", "hc0", "ext_a", "ext_b")]
@@ -53,16 +61,16 @@ def check_siso(folder):
                     failures += 1
                     print("FAIL siso vectors %s step %d" % (code, step))
                     break
-    print("  siso vectors replay on the window model", flush=True)
+    print("  %s siso vectors replay on the window model" % algorithm, flush=True)
     return failures
 
 
-def check_decode(folder):
+def check_decode(folder, algorithm):
     failures = 0
-    out = os.path.join(folder, "decode")
+    out = os.path.join(folder, "decode_" + algorithm)
     vectors.main(["decode", "--k", "199", "--rate", "4/5", "--build", "small", "--outer", "rsc_1_5_7", "--inner",
                   "rec_7_t", "--ebn0", "2.5", "--seed", "9", "--max-iter", "6", "--stop", "crc,stable", "--crc", "24",
-                  "--scale", "12", "--rule", "hagenauer", "--out", out])
+                  "--scale", "12", "--algorithm", algorithm, "--out", out])
     cfg = read_cfg(os.path.join(out, "cfg.txt"))
     result = read_cfg(os.path.join(out, "result.txt"))
     n = int(cfg["n"])
@@ -85,7 +93,10 @@ def check_decode(folder):
     if int(again.iters_used[0]) != iterations or not np.array_equal(again.decisions[0], final):
         failures += 1
         print("FAIL decode vectors do not replay")
-    print("  decode vectors: %d iterations, status %s" % (iterations, result["status_name"]), flush=True)
+    if slot.algorithm != qpp.ALGORITHMS[algorithm]:
+        failures += 1
+        print("FAIL decode vectors carry algorithm %d" % slot.algorithm)
+    print("  %s decode vectors: %d iterations, status %s" % (algorithm, iterations, result["status_name"]), flush=True)
     return failures
 
 
@@ -147,7 +158,8 @@ def check_frames(folder):
 def main():
     folder = os.path.join(BUILD, "selftest")
     os.makedirs(folder, exist_ok=True)
-    failures = check_siso(folder) + check_decode(folder) + check_tables(folder) + check_frames(folder)
+    failures = check_siso(folder, "battail") + check_siso(folder, "map") + check_decode(folder, "hagenauer")
+    failures += check_decode(folder, "map") + check_tables(folder) + check_frames(folder)
     print("%s test_vectors" % ("PASS" if failures == 0 else "FAIL"))
     return failures
 
