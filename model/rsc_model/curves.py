@@ -19,7 +19,7 @@ LOSS_LIMIT_DB = 0.1
 def run_batch(task):
     """Decode one batch of frames in both modes on the same data and noise; return bit and error counts."""
     ebn0, seed, settings = task
-    slot = qpp.slot_for(settings["k"], "1/2", 0, scale=settings["scale"], seed=1)
+    slot = qpp.slot_for(settings["k"], "1/2", 0, scale=settings["scale"], algorithm=settings["algorithm"], seed=1)
     outer = codes.trellis(settings["outer"])
     inner = codes.trellis(settings["inner"])
     rng = np.random.default_rng([seed, int(round(ebn0 * 1000))])
@@ -94,6 +94,8 @@ def main(argv=None):
     parser.add_argument("--workers", type=int, default=os.cpu_count())
     parser.add_argument("--build", choices=["large", "small"], default="large")
     parser.add_argument("--scale", type=int, default=12)
+    parser.add_argument("--algorithm", choices=sorted(qpp.ALGORITHMS), default="hagenauer",
+                        help="slot algorithm; results other than hagenauer go to curves_ALGORITHM.txt")
     parser.add_argument("--outer", default=codes.DEFAULT_OUTER)
     parser.add_argument("--inner", default=codes.DEFAULT_INNER)
     parser.add_argument("--whole-frame", action="store_true",
@@ -108,13 +110,15 @@ def main(argv=None):
     # turn SIGTERM into an exit so the pool stops its workers with the run
     signal.signal(signal.SIGTERM, lambda *_: sys.exit(1))
 
-    settings = {"k": args.k, "scale": args.scale, "outer": args.outer, "inner": args.inner, "frames": args.frames,
+    settings = {"k": args.k, "scale": args.scale, "algorithm": qpp.ALGORITHMS[args.algorithm], "outer": args.outer,
+                "inner": args.inner, "frames": args.frames,
                 "q_scale": 8.0, "engines": 8 if args.build == "large" else 2, "iterations": args.iterations,
                 "whole": args.whole_frame, "later": args.later}
     columns = ["fixed", "float"] + (["whole"] if args.whole_frame else [])
     os.makedirs(args.out, exist_ok=True)
-    print("curves: K %d rate 1/2, %s + %s, %d iterations, scale %d/16, %s build, %d workers" %
-          (args.k, args.outer, args.inner, args.iterations, args.scale, args.build, args.workers), flush=True)
+    print("curves: K %d rate 1/2, %s + %s, %s, %d iterations, scale %d/16, %s build, %d workers" %
+          (args.k, args.outer, args.inner, args.algorithm, args.iterations, args.scale, args.build, args.workers),
+          flush=True)
     if codes.trellis(args.inner).general:
         print("curves: general inner code, later inner halves by %s" % args.later, flush=True)
 
@@ -173,10 +177,12 @@ def main(argv=None):
 
     fixed_db = crossing(results, "fixed")
     float_db = crossing(results, "float")
-    path = os.path.join(args.out, "curves.txt")
+    name = "curves.txt" if args.algorithm == "hagenauer" else "curves_%s.txt" % args.algorithm
+    path = os.path.join(args.out, name)
     with open(path, "w") as handle:
-        handle.write("# K %d rate 1/2, %s + %s, %d iterations, scale %d/16, S = %d\n" %
-                     (args.k, args.outer, args.inner, args.iterations, args.scale, settings["engines"]))
+        handle.write("# K %d rate 1/2, %s + %s, %s, %d iterations, scale %d/16, S = %d\n" %
+                     (args.k, args.outer, args.inner, args.algorithm, args.iterations, args.scale,
+                      settings["engines"]))
         if codes.trellis(args.inner).general:
             handle.write("# general inner code, later inner halves by %s\n" % args.later)
         whole_head = " %10s %12s %10s" % ("err_whole", "ber_whole", "fe_whole") if args.whole_frame else ""
