@@ -6,6 +6,13 @@ algorithm and the Interface specification without reference to the RTL. The mode
 both channels and decodes on the same segment schedule as the hardware. Its vector writer produces the inputs and the
 expected outputs of every testbench, so no expected value is taken from the design.
 
+The model decodes with the engine that the slot's ``ALGORITHM`` field selects. For max-log-MAP it runs its own
+max-log-MAP SISO on the windows of the decode schedule, with the acquisitions, end rules and unreachable-state flags
+of the Decoding algorithm document. Its self-checks (``python3 -m rsc_model.selftest`` in ``model``) compare that
+engine with a scalar version on streams of every length from 1 to 130 and every start and end rule, and the full
+decode with a scalar schedule. A vector case asks for max-log-MAP with ``--algorithm map``, and the case files carry
+the algorithm in their ``rule`` keys, which the testbench writes to ``SLOT_OPTIONS`` bits [9:8].
+
 Testbenches
 -----------
 

@@ -27,6 +27,7 @@ Run every command from the `model` folder, or put that folder on `PYTHONPATH`.
 python3 -m rsc_model.selftest                      # self-checks, ends with PASS or FAIL
 python3 -m rsc_model.curves                        # make model, results in build/model/curves.txt
 python3 -m rsc_model.vectors siso --mode outer --code ff75_lsb --steps 200 --out DIR
+python3 -m rsc_model.vectors siso --mode outer --code ff_7_6 --algorithm map --out DIR
 python3 -m rsc_model.vectors decode --k 256 --rate 1/2 --build large --out DIR
 python3 -m rsc_model.vectors slot --k 6144 --rate 2/3 --build large --out DIR
 python3 -m rsc_model.vectors trellis --code ff75_msb --out DIR
@@ -34,6 +35,8 @@ python3 -m rsc_model.vectors frame --k 256 --frames 4 --out DIR
 ```
 
 `python3 -m rsc_model.vectors SUBCOMMAND --help` lists every option. Every command prints its progress.
+`--algorithm` takes the slot's algorithm as `hagenauer` (the default), `battail` or `map` (max-log-MAP), and the older
+spelling `--rule` is still accepted.
 
 The curves decode K = 2,048 at rate 1/2 with the default codes, 8 iterations and the large build's schedule. The
 fixed-point and floating-point decoders see the same data and noise. The run starts at 2.0 dB and moves in 0.05 dB steps
@@ -42,6 +45,11 @@ each decoder, or stops at 4,000,000 bits. The table of points, with frame error 
 each decoder at BER 1e-4 are written to `curves.txt`. The run ends with PASS when the fixed-point loss is at most
 0.1 dB. It takes about a quarter of an hour on eight cores, and you can shorten it with `--points`, `--bits` and
 `--workers`.
+
+`--algorithm battail` or `--algorithm map` runs both decoders with that engine and writes `curves_battail.txt` or
+`curves_map.txt` beside `curves.txt`. Every run draws the same frames and noise for the same Eb/N0 points, so the
+curves of the three algorithms compare frame for frame. The max-log-MAP curves of the default settings come from
+`make model MODEL_ARGS="--algorithm map --workers 2"`.
 
 `--whole-frame` also decodes every batch in fixed point on one engine (`S = 1`) and reports the distance of the
 segment schedule from that whole-frame decode at BER 1e-4. For a general inner code, `--later boundary` replaces the
@@ -95,9 +103,13 @@ A packed trellis is the value of `rsc_pkg::trellis_t`, 116 bits as 29 hex digits
 
 | File | Line format |
 |---|---|
-| `cfg.txt` | `mode`, `mode_bit` (1 outer), `code`, `nu`, `rule`, `rule_bit` (1 Battail), `scale`, `trellis`, `edges`, `steps`, `windows`, `bubbles`, `known`, `last`, `profile`, `seed`, `lines`, `outputs` |
+| `cfg.txt` | `mode`, `mode_bit` (1 outer), `code`, `nu`, `rule`, `rule_bit` (the algorithm's value, 1 Battail, 2 max-log-MAP), `scale`, `trellis`, `edges`, `steps`, `windows`, `bubbles`, `known`, `last`, `profile`, `seed`, `lines`, `outputs` |
 | `steps.txt` | `valid first known last flush a b`, one line per clock |
 | `expected.txt` | `step hm hc1 hc0 ext_a ext_b`, one line per delivered step, in delivery order |
+
+With `--algorithm map` every window is one stream of the max-log-MAP engine that ends at its last line, terminated
+when the code is outer and the line carries `last`. Its `expected.txt` lists every step of the window in step order,
+and the flush lines are there only for the SOVA engine.
 
 Each window is `steps` valid lines with `first` on its first line and `known` on every line of the window. With
 `--last 1` the final step carries `last` and is followed by 31 flush lines (`0 0 0 0 1 0 0`). With `--windows W` several
@@ -136,7 +148,7 @@ is `tW:W`).
 ### Slot derivations (`slot`)
 
 `cfg.txt` holds the slot fields (`k`, `punct_period`, `punct_mask`, `qpp_f1`, `qpp_f2`, `crc_len`, `crc_len_code`,
-`crc_poly`, `scale`, `rule`), the build's `s`, and the derived values `valid`, `s_divides_n`, `n`, `w`, `enc_delta0`,
+`crc_poly`, `scale`, and `rule`, which holds the `ALGORITHM` field value 0, 1 or 2), the build's `s`, and the derived values `valid`, `s_divides_n`, `n`, `w`, `enc_delta0`,
 `enc_dd`, `qpp_bank_pi`, `qpp_off_pi`, `qpp_bank_delta`, `qpp_off_delta`, `qpp_bank_dd`, `qpp_off_dd`, `rd_step`,
 `rd_phase`, `own_step` and `crc_cols` (64 values, index 0 first). Per-lane values are lists of `S` entries, lane 0
 first. The QPP values are defined only when `s_divides_n` is 1. Without a CRC, `crc_cols` is all 0.
@@ -181,6 +193,25 @@ Channel values are the received samples times 8.0. Path metrics, reliabilities a
 saturation, rounding or clipping. The start values that stand for infinity in fixed point (255 for the metric of an
 excluded state and 63 for a reliability) are 1e5 in floating point, which is far above any reachable value and keeps
 the arithmetic free of infinities.
+
+The max-log-MAP engine keeps its windows and unreachable-state flags in floating point. Its metrics, sums and LLRs
+are 64-bit floats without saturation, a known start or a terminated end gives state 0 the metric 0 and every other
+state 1e5, and a minimum over no counted edge is 1e6. The extrinsic is `(llr - A) * scale / 16` without rounding or
+clipping.
+
+## Max-log-MAP engine
+
+`map_siso.run_stream(trellis, mode, scale, a, b, length, known, terminated, fixed=True)` decodes one stream per lane,
+as the Decoding algorithm document, section Max-log-MAP engine, defines it. `a` and `b` are the step inputs (lanes
+by columns), and columns 0 to `length - 1` of a lane are its stream. `known` marks a known start state 0 and
+`terminated` a stream that ends at the end of the outer trellis, one flag per lane. The result holds, per lane and
+column, `delivered` (every step of the stream), `hm`, `hc1`, `hc0`, `ext_a` and `ext_b`, and the a-posteriori LLRs
+`llr_m`, `llr_c1` and `llr_c0`. Columns past the stream hold 0. `mode` is `inner` or `outer` as for the SOVA engine.
+The optional `start_state` starts a known stream in another state and serves only the `--later boundary` comparison.
+
+The decoder calls it for every half of a slot whose `algorithm` is 2, on the windows of the SOVA engine, with a
+known start where the window starts the trellis and a terminated end where an outer window reaches step `K + 3`.
+`model/tests/scalar_map.py` is a plain scalar version of the same engine, which `test_map` compares with `run_stream`.
 
 ## Test generation commands
 
