@@ -137,7 +137,7 @@ def main():
     if any(slots[job[1]].n != n for job in decodes):
         sys.exit("the frames of case %s differ in N" % args.case)
     for number, slot in enumerate(slots):
-        say("slot %d: K %d, P %d mask 0x%x, N %d, f1 %d f2 %d, CRC %d poly 0x%x (register 0x%08x), scale %d, algorithm %d" %
+        say("slot %d: K %d, P %d mask 0x%x, N %d, f1 %d f2 %d, CRC %d poly 0x%x (register 0x%08x), scale %d, rule %d" %
             (number, slot.k, slot.period, slot.mask, slot.n, slot.f1, slot.f2, slot.crc_len, slot.crc_poly,
              registers[number], slot.scale, slot.algorithm))
 

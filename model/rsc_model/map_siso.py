@@ -2,10 +2,11 @@
 
 import numpy as np
 
+from .siso import extrinsic
+
 WINDOW = 32
 PM_MAX = 255
 SUM_EMPTY = 1023
-LLR_MAX = 31
 FLOAT_BIG = 1.0e5
 FLOAT_EMPTY = 1.0e6
 MAX_LOG_MAP = 2
@@ -121,14 +122,6 @@ def _minima(codes, sums, counted, empty):
             lowest = np.where(codes.labels[..., index] == value, masked, top).min(axis=(-2, -1))
             result[name, value] = np.where(lowest == top, empty, lowest)
     return result
-
-
-def extrinsic(llr, prior, scale, fixed):
-    """Extrinsic of an LLR against its prior, the output calculator with the LLR as soft value."""
-    if fixed:
-        value = ((llr.astype(np.int64) - prior) * scale + 8) >> 4
-        return np.clip(value, -LLR_MAX, LLR_MAX)
-    return (llr - prior) * (scale / 16.0)
 
 
 def run_stream(trellis, mode, scale, a, b, length, known, terminated, fixed=True, start_state=0):

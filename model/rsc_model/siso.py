@@ -135,12 +135,15 @@ class Engine:
         return out
 
     def extrinsic(self, hard, rel, prior):
-        """Output calculator: soft output minus prior, times the scale."""
-        soft = np.where(hard == 0, rel, -rel)
-        if self.fixed:
-            value = ((soft.astype(np.int64) - prior) * self.scale + 8) >> 4
-            return np.clip(value, -LLR_MAX, LLR_MAX)
-        return (soft - prior) * (self.scale / 16.0)
+        return extrinsic(np.where(hard == 0, rel, -rel), prior, self.scale, self.fixed)
+
+
+def extrinsic(soft, prior, scale, fixed):
+    """Output calculator: soft output minus prior, times the scale."""
+    if fixed:
+        value = ((soft.astype(np.int64) - prior) * scale + 8) >> 4
+        return np.clip(value, -LLR_MAX, LLR_MAX)
+    return (soft - prior) * (scale / 16.0)
 
 
 def run_windows(trellis, mode, rule, scale, a, b, length, known, last, fixed=True, start_state=0):

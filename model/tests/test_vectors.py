@@ -37,8 +37,8 @@ def replay(algorithm, trellis, mode, a, b):
 
 def check_siso(folder, algorithm):
     failures = 0
-    for mode, code, profile in (("inner", "acc", "random"), ("outer", "ff_16", "ties"), ("outer", "rsc_1_5_7", "maxmag"),
-                                ("outer", "ff_7_6", "codeword")):
+    for mode, code, profile in (("inner", "acc", "random"), ("outer", "ff_16", "ties"),
+                                ("outer", "rsc_1_5_7", "maxmag"), ("outer", "ff_7_6", "codeword")):
         out = os.path.join(folder, "siso_%s_%s_%s" % (mode, code, algorithm))
         vectors.main(["siso", "--mode", mode, "--code", code, "--rule", algorithm, "--scale", "11", "--steps", "90",
                       "--windows", "2", "--known", "0", "--last", "1", "--seed", "4", "--profile", profile,
