@@ -116,6 +116,19 @@ are caught after the testbenches were extended, and the three below survive.
    * - Two ``flip_bit`` calls into one SRAM macro model in the same time step flip only the second bit.
      - The model passes every flip through one event and one set of variables. A test that flips two bits of one
        macro lets one time step pass between the calls.
+   * - The unreachable-state flags of the max-log-MAP engine never change a hard decision in fixed point, so a test
+       sees a missing flag only in an LLR or an extrinsic.
+     - With a flagged start state, an edge's sum is at least 255 plus the backward metric of its end state, and a
+       path from a reachable state that merges with that state's best continuation sums to at most 62 nu <= 248 plus
+       the same metric (the same holds for the terminated end), so the smallest sum of a step is never a flagged one. In the short streams of ``test_map`` (model self-checks) removing the flags
+       changes LLRs where a bit value has no counted edge, for example the tail input or a code bit that depends only
+       on the state next to a known start, and there the empty value 1023 becomes a few hundred. At scale 2 that
+       changes many extrinsics. At scales of 12 and above the extrinsic mostly clips to 31 either way, so a top-level
+       case at the default scale is a weak check of the flags.
+   * - The random top-level tests never draw an outer code with a code bit that depends only on the state.
+     - ``dv/tb/rsc_tb_random.py`` draws feedforward generators with a constant term, and the named code ``ff_7_6``
+       (1 + D + D^2, D + D^2) is kept out of its draw so that existing seeds keep their draws. Such codes are covered
+       by the model tests and must be covered by directed cases.
 
 Implementation and sign-off
 ---------------------------
