@@ -1,0 +1,501 @@
+#!/usr/bin/env python3
+# Max-log-MAP engine vector suites
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+sys.path.insert(0, HERE)
+
+from rsc_model import codes, qpp, vectors  # noqa: E402
+from rsc_model.trellis import renumber  # noqa: E402
+
+import map_reference  # noqa: E402
+
+try:
+    from rsc_model import map_siso  # noqa: E402
+except ImportError:
+    map_siso = None
+
+WINDOW = map_reference.WINDOW
+TAG_BITS = 24
+# Bound cases must drive a stored metric this close to the 248 of the Decoding algorithm
+METRIC_TARGET = 240
+
+# Outer codes whose second output depends on the state only: (1 + D + D^2, D + D^2) and its swap
+STATE_OUTPUT = {
+    "ff_state": (codes.feedforward([1, 1, 1], [0, 1, 1], 2), 2),
+    "ff_state_swap": (codes.feedforward([0, 1, 1], [1, 1, 1], 2), 2),
+}
+
+
+def progress(message):
+    print(message, flush=True)
+
+
+# Code tables
+def named_trellis(name):
+    if name in STATE_OUTPUT:
+        rows, nu = STATE_OUTPUT[name]
+        return renumber(rows, nu)
+    return codes.trellis(name)
+
+
+def relabel(rows, nu, rng):
+    """Give the states other numbers (state 0 stays) and shuffle the rows, as a firmware table may."""
+    count = 1 << nu
+    mapping = [0] + list(1 + rng.permutation(count - 1))
+    rows = [(mapping[qs], mapping[qe], m, c) for qs, qe, m, c in rows]
+    return [rows[i] for i in rng.permutation(len(rows))]
+
+
+def random_outer(nu, rng, state_output=None):
+    """Random outer table of the family; state_output names a code bit (1 or 0) that depends on the state only."""
+    count = 1 << nu
+    while True:
+        rows = []
+        for p in range(count):
+            upper = int(rng.integers(0, 2))
+            shared = int(rng.integers(0, 4))
+            for s in (0, 1):
+                c = int(rng.integers(0, 4))
+                if state_output is not None:
+                    mask = 1 << state_output
+                    c = (c & ~mask) | (shared & mask)
+                rows.append((p, ((p << 1) | s) & (count - 1), s ^ upper, c))
+        trellis = renumber(relabel(rows, nu, rng), nu)
+        if trellis.valid:
+            return trellis
+
+
+def random_inner(nu, rng):
+    """Random recursive rate-1 inner table of the feedback or the general class."""
+    while True:
+        feedback = [1] + [int(x) for x in rng.integers(0, 2, nu - 1)] + [1]
+        forward = [1] + [int(x) for x in rng.integers(0, 2, nu)]
+        rows = codes.recursive_rate1(feedback, forward, nu)
+        trellis = renumber(relabel(rows, nu, rng), nu, inner=True)
+        if trellis.valid:
+            return trellis
+
+
+# Expected values
+class ModelError(Exception):
+    pass
+
+
+def model_outputs(trellis, mode, scale, a, b, known, terminated):
+    if map_siso is None:
+        raise ModelError("the reference model has no max-log-MAP SISO (rsc_model.map_siso)")
+    result = map_siso.run_stream(trellis, mode, scale, np.asarray(a)[None, :], np.asarray(b)[None, :], len(a),
+                                 bool(known), bool(terminated), fixed=True)
+    delivered = np.asarray(result["delivered"])[0]
+    if not delivered.all():
+        raise ModelError("the model delivers %d of %d steps" % (int(delivered.sum()), len(a)))
+    return {name: np.asarray(result[name])[0].astype(np.int64) for name in map_reference.OUTPUTS}
+
+
+class Suite:
+    def __init__(self, name, seed, out):
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.out = out
+        self.cases = []
+        self.model_errors = []
+        self.metric_max = 0
+        self.zero_llrs = 0
+        self.flag_decided = 0
+
+    def case(self, name, mode, code, trellis, scale=None):
+        case = Case(self, name, mode, code, trellis, int(self.rng.integers(0, 17)) if scale is None else scale)
+        self.cases.append(case)
+        return case
+
+    def write(self):
+        os.makedirs(self.out, exist_ok=True)
+        for case in self.cases:
+            case.write(os.path.join(self.out, case.name))
+        with open(os.path.join(self.out, "cases.txt"), "w") as handle:
+            handle.write("%d\n" % len(self.cases))
+            for case in self.cases:
+                handle.write("%s %s %d 0x%s %s\n" % (case.name, case.mode, case.scale, case.trellis.packed_hex(),
+                                                     case.code))
+
+
+class Case:
+    def __init__(self, suite, name, mode, code, trellis, scale):
+        self.suite = suite
+        self.rng = suite.rng
+        self.name = name
+        self.mode = mode
+        self.code = code
+        self.trellis = trellis
+        self.scale = scale
+        self.lines = []
+        self.expected = []
+        self.streams = 0
+
+    def inputs(self, profile, steps):
+        a, b = vectors.siso_inputs(profile, self.mode, self.trellis, steps, self.rng)
+        return np.asarray(a, dtype=np.int64), np.asarray(b, dtype=np.int64)
+
+    def decode(self, a, b, known, terminated):
+        """Expected outputs from the model, checked against the Decoding algorithm."""
+        stream = map_reference.Stream(self.trellis, self.mode, self.scale, a, b, known, terminated)
+        spec = stream.outputs()
+        suite = self.suite
+        suite.metric_max = max(suite.metric_max, stream.metric_max)
+        suite.zero_llrs += int((spec["llr"] == 0).sum())
+        unflagged = stream.outputs(flags=False)
+        suite.flag_decided += int(sum((spec[name] != unflagged[name]).sum() for name in map_reference.OUTPUTS))
+        model = model_outputs(self.trellis, self.mode, self.scale, a, b, known, terminated)
+        for name in map_reference.OUTPUTS:
+            for step in np.flatnonzero(model[name] != spec[name])[:3]:
+                suite.model_errors.append(
+                    "case %s stream %d of %d steps (known %d, terminated %d), step %d: model %s %d, algorithm %d" %
+                    (self.name, self.streams, len(a), known, terminated, step, name, model[name][step],
+                     spec[name][step]))
+        return model, stream
+
+    def stream(self, a, b, known, last, bubbles=None, cut=None):
+        """Add a stream; bubbles[s] idle clocks go before step s, and cut stops the steps before that one."""
+        n = len(a)
+        terminated = bool(last) and self.mode == "outer"
+        result, stream = self.decode(a, b, known, terminated)
+        number = self.streams
+        self.streams += 1
+        tags = self.rng.integers(0, 1 << TAG_BITS, n)
+        steps = n if cut is None else cut
+        for s in range(steps):
+            if bubbles is not None and s > 0 and bubbles[s]:
+                self.lines.append("B %d" % bubbles[s])
+            end = s == n - 1
+            self.lines.append("S %d %d %d %d %d %d %d %d" % (number, s == 0, known and s == 0, last and end, end,
+                                                              a[s], b[s], tags[s]))
+        for s in range(n):
+            self.expected.append("%d %d %d %d %d %d %d" % (number, tags[s], result["hm"][s], result["hc1"][s],
+                                                           result["hc0"][s], result["ext_a"][s], result["ext_b"][s]))
+        return stream
+
+    def idle(self, clocks):
+        if clocks:
+            self.lines.append("B %d" % clocks)
+
+    def flush(self, clocks):
+        if clocks:
+            self.lines.append("F %d" % clocks)
+
+    def drain(self):
+        self.lines.append("D")
+
+    def kill(self):
+        self.lines.append("K")
+
+    def reset(self):
+        self.lines.append("R")
+
+    def write(self, folder):
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, "drive.txt"), "w") as handle:
+            handle.write("%d\n" % len(self.lines))
+            handle.write("".join(line + "\n" for line in self.lines))
+        with open(os.path.join(folder, "expected.txt"), "w") as handle:
+            handle.write("%d\n" % len(self.expected))
+            handle.write("".join(line + "\n" for line in self.expected))
+
+
+def random_bubbles(rng, steps, chance, longest=3):
+    return [int(rng.integers(1, longest + 1)) if rng.random() < chance else 0 for _ in range(steps)]
+
+
+def gearbox_bubbles(period, mask, steps, phase):
+    """One idle clock before every step that keeps both bits, as the outer gearbox reads one kept bit a clock."""
+    bubbles = []
+    for s in range(steps):
+        slot = (s + phase) % period
+        kept = ((mask >> (2 * slot)) & 1) + ((mask >> (2 * slot + 1)) & 1)
+        bubbles.append(kept - 1)
+    return bubbles
+
+
+def pick(rng, items):
+    return items[int(rng.integers(0, len(items)))]
+
+
+# Suites
+def suite_codes(suite):
+    rng = suite.rng
+    outer = [(name, named_trellis(name)) for name in list(codes.OUTER) + list(STATE_OUTPUT)]
+    inner = [(name, named_trellis(name)) for name in codes.INNER]
+    for nu in range(1, 5):
+        for number in range(2):
+            outer.append(("random_outer_nu%d_%d" % (nu, number), random_outer(nu, rng)))
+            inner.append(("random_inner_nu%d_%d" % (nu, number), random_inner(nu, rng)))
+    for mode, table in (("outer", outer), ("inner", inner)):
+        for name, trellis in table:
+            case = suite.case("%s_%s" % (mode, name), mode, name, trellis)
+            bubble_chance = 0.15 if mode == "outer" else 0.0
+            for profile, known, last in (("codeword", 1, 1), ("random", 0, 0), ("codeword", 0, 1),
+                                         ("random", 1, 0)):
+                steps = int(rng.integers(40, 260))
+                a, b = case.inputs(profile, steps)
+                case.stream(a, b, known, last, random_bubbles(rng, steps, bubble_chance))
+                case.drain()
+
+
+def suite_bubbles(suite):
+    rng = suite.rng
+    tables = [("ff75_lsb", named_trellis("ff75_lsb")), ("ff_16", named_trellis("ff_16")),
+              ("rsc_16_msb", named_trellis("rsc_16_msb")), ("ff_8", named_trellis("ff_8")),
+              ("ff_2", named_trellis("ff_2"))] + [("random_outer_nu%d" % nu, random_outer(nu, rng)) for nu in (1, 3)]
+    for rate, (period, mask) in qpp.RATES.items():
+        for number, (name, trellis) in enumerate(tables):
+            case = suite.case("rate_%s_%s" % (rate.replace("/", "_"), name), "outer", name, trellis)
+            for profile, known, last in (("codeword", 1, 1), ("random", 0, 0), ("codeword", 0, 1)):
+                steps = int(rng.integers(60, 300))
+                bubbles = gearbox_bubbles(period, mask, steps, int(rng.integers(0, period)))
+                extra = random_bubbles(rng, steps, 0.1 * (number % 3))
+                a, b = case.inputs(profile, steps)
+                case.stream(a, b, known, last, [x + y for x, y in zip(bubbles, extra)])
+                case.drain()
+
+
+def suite_lengths(suite):
+    rng = suite.rng
+    longest = 5 * WINDOW
+    tables = {nu: [("random_outer_nu%d" % nu, random_outer(nu, rng)), (codes.default_code("outer", nu), None)]
+              for nu in range(1, 5)}
+    cases = {}
+    for steps in range(1, longest + 1):
+        nu = 1 + steps % 4
+        name, trellis = tables[nu][(steps // 4) % 2]
+        if (nu, name) not in cases:
+            cases[(nu, name)] = suite.case("outer_%s" % name, "outer", name, trellis or named_trellis(name))
+        case = cases[(nu, name)]
+        for last in (1, 0):
+            known = (steps + last) % 2
+            a, b = case.inputs(pick(rng, ["random", "codeword", "codeword"]), steps)
+            case.stream(a, b, known, last, random_bubbles(rng, steps, 0.05))
+            case.drain()
+
+    # Inner streams, whose last step leaves the end open
+    for nu in range(1, 5):
+        trellis = random_inner(nu, rng)
+        case = suite.case("inner_random_nu%d" % nu, "inner", "random_inner", trellis)
+        for residue in range(nu, WINDOW + 1, 4):
+            steps = int(rng.integers(0, 5)) * WINDOW + residue
+            a, b = case.inputs("codeword", steps)
+            case.stream(a, b, residue % 2, 1, None)
+            case.drain()
+
+
+def suite_corner(suite):
+    rng = suite.rng
+
+    # Ties and erasures on every size
+    for mode in ("outer", "inner"):
+        for nu in range(1, 5):
+            trellis = random_outer(nu, rng) if mode == "outer" else random_inner(nu, rng)
+            case = suite.case("%s_ties_nu%d" % (mode, nu), mode, "random_%s" % mode, trellis)
+            before = suite.zero_llrs
+            for known, last in ((1, 1), (0, 0), (1, 0), (0, 1)):
+                steps = int(rng.integers(30, 200))
+                a, b = case.inputs("ties", steps)
+                case.stream(a, b, known, last)
+                case.drain()
+            if suite.zero_llrs == before:
+                raise ModelError("case %s has no zero LLR" % case.name)
+
+            case = suite.case("%s_erasures_nu%d" % (mode, nu), mode, "random_%s" % mode, trellis)
+            for known, last in ((1, 1), (0, 0)):
+                steps = int(rng.integers(40, 200))
+                a, b = case.inputs("erasures", steps)
+                case.stream(a, b, known, last)
+                case.drain()
+            steps = 6 * WINDOW
+            a, b = case.inputs("codeword", steps)
+            first = int(rng.integers(WINDOW, 3 * WINDOW))
+            a[first:first + 2 * WINDOW] = 0
+            b[first:first + 2 * WINDOW] = 0
+            case.stream(a, b, 1, 1)
+            case.drain()
+
+    # Metrics at the bound, from the strongest of several maximum-magnitude inputs
+    for mode in ("outer", "inner"):
+        for nu in (2, 3, 4):
+            trellis = named_trellis(codes.default_code(mode, nu))
+            case = suite.case("%s_maxmag_nu%d" % (mode, nu), mode, codes.default_code(mode, nu), trellis, 16)
+            for known, last in ((1, 1), (0, 0), (1, 0), (0, 1)):
+                steps = int(rng.integers(nu, 200))
+                strongest = None
+                for attempt in range(20):
+                    a, b = case.inputs(pick(rng, ["maxmag", "codeword"]), steps)
+                    a, b = 31 * np.where(a < 0, -1, 1), 31 * np.where(b < 0, -1, 1)
+                    spread = map_reference.Stream(trellis, mode, 16, a, b, known, last and mode == "outer").metric_max
+                    if strongest is None or spread > strongest[0]:
+                        strongest = (spread, a, b)
+                case.stream(strongest[1], strongest[2], known, last, random_bubbles(rng, steps, 0.1))
+                case.drain()
+    if suite.metric_max < METRIC_TARGET:
+        raise ModelError("stored metrics reach only %d, below %d" % (suite.metric_max, METRIC_TARGET))
+
+    # Large backward spreads where the unreachable-state flags decide a result. The search takes a new table
+    # now and then, because on some tables they never do, and it keeps a stream where they change an LLR
+    # when none is found where they change an output.
+    for nu in (3, 4):
+        for known, last in ((1, 0), (0, 1), (1, 1)):
+            found = None
+            for attempt in range(1000):
+                if attempt % 100 == 0:
+                    trellis = random_outer(nu, rng)
+                steps = int(rng.integers(nu, 2 * WINDOW))
+                a, b = vectors.siso_inputs("maxmag", "outer", trellis, steps, rng)
+                spec = map_reference.Stream(trellis, "outer", 16, a, b, known, last)
+                flagged = spec.outputs()
+                plain = spec.outputs(flags=False)
+                if any((flagged[name] != plain[name]).any() for name in map_reference.OUTPUTS):
+                    found = (trellis, a, b)
+                    break
+                if found is None and (flagged["llr"] != plain["llr"]).any():
+                    found = (trellis, a, b)
+            if found is None:
+                raise ModelError("no flag-decided stream found at nu %d" % nu)
+            case = suite.case("outer_flags_nu%d_known%d_last%d" % (nu, known, last), "outer", "random_outer",
+                              found[0], 16)
+            case.stream(found[1], found[2], known, last)
+            case.drain()
+
+    # Outputs that depend on the state only
+    for name in STATE_OUTPUT:
+        case = suite.case("outer_%s" % name, "outer", name, named_trellis(name))
+        for profile, known, last in (("codeword", 1, 1), ("random", 0, 0), ("ties", 1, 1), ("maxmag", 0, 1)):
+            steps = int(rng.integers(20, 250))
+            a, b = case.inputs(profile, steps)
+            case.stream(a, b, known, last, random_bubbles(rng, steps, 0.1))
+            case.drain()
+    for nu in range(1, 5):
+        bit = nu % 2
+        case = suite.case("outer_state_c%d_nu%d" % (bit, nu), "outer", "random_state_output",
+                          random_outer(nu, rng, bit))
+        for profile, known, last in (("codeword", 1, 1), ("random", 0, 0), ("ties", 0, 1)):
+            steps = int(rng.integers(20, 250))
+            a, b = case.inputs(profile, steps)
+            case.stream(a, b, known, last)
+            case.drain()
+
+
+def suite_kill(suite):
+    rng = suite.rng
+    for number in range(8):
+        mode = pick(rng, ["outer", "inner"])
+        nu = int(rng.integers(1, 5))
+        trellis = random_outer(nu, rng) if mode == "outer" else random_inner(nu, rng)
+        case = suite.case("kill_%d_%s_nu%d" % (number, mode, nu), mode, "random_%s" % mode, trellis)
+
+        def full(steps=None, **options):
+            steps = steps or int(rng.integers(1, 8 * WINDOW))
+            a, b = case.inputs(pick(rng, ["codeword", "random"]), steps)
+            case.stream(a, b, int(rng.integers(0, 2)), int(rng.integers(0, 2)),
+                        random_bubbles(rng, steps, 0.1 if mode == "outer" else 0.0), **options)
+            return steps
+
+        # Kill in mid-stream, then a stream to the end
+        steps = int(rng.integers(2, 8 * WINDOW))
+        full(steps, cut=int(rng.integers(1, steps)))
+        case.idle(int(rng.integers(0, 4)))
+        case.kill()
+        full()
+        case.drain()
+
+        # New first step during the drain, at every depth of it
+        full()
+        case.idle(int(rng.integers(0, 5 * WINDOW)))
+        full()
+        case.flush(int(rng.integers(0, WINDOW)))
+        case.drain()
+
+        # New first step in mid-stream, without an end
+        steps = int(rng.integers(2, 8 * WINDOW))
+        full(steps, cut=int(rng.integers(1, steps)))
+        full()
+        case.drain()
+
+        # Kill during the drain, and a kill while idle
+        full()
+        case.idle(int(rng.integers(0, 5 * WINDOW)))
+        case.kill()
+        case.idle(int(rng.integers(0, 3)))
+        case.kill()
+        full(int(rng.integers(1, 3 * WINDOW)))
+        case.drain()
+
+
+def suite_reset(suite):
+    rng = suite.rng
+    for number in range(8):
+        mode = pick(rng, ["outer", "inner"])
+        nu = int(rng.integers(1, 5))
+        trellis = random_outer(nu, rng) if mode == "outer" else random_inner(nu, rng)
+        case = suite.case("reset_%d_%s_nu%d" % (number, mode, nu), mode, "random_%s" % mode, trellis)
+        steps = int(rng.integers(2, 8 * WINDOW))
+        a, b = case.inputs("codeword", steps)
+        case.stream(a, b, 1, 1, cut=int(rng.integers(1, steps)))
+        case.reset()
+        for _ in range(2):
+            steps = int(rng.integers(1, 6 * WINDOW))
+            a, b = case.inputs("codeword", steps)
+            case.stream(a, b, int(rng.integers(0, 2)), 1)
+            case.idle(int(rng.integers(0, 5 * WINDOW)))
+            case.reset()
+        steps = int(rng.integers(1, 6 * WINDOW))
+        a, b = case.inputs("random", steps)
+        case.stream(a, b, 0, 0)
+        case.drain()
+
+
+SUITES = {
+    "codes": suite_codes,
+    "bubbles": suite_bubbles,
+    "lengths": suite_lengths,
+    "corner": suite_corner,
+    "kill": suite_kill,
+    "reset": suite_reset,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--suite", choices=sorted(SUITES), required=True)
+    parser.add_argument("--build", default="large")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    # Seed each suite and build apart
+    seed = [args.seed, sorted(SUITES).index(args.suite), sorted(vectors.BUILDS).index(args.build)]
+    suite = Suite(args.suite, seed, args.out)
+    progress("map_vectors: suite %s, build %s, seed %d" % (args.suite, args.build, args.seed))
+    try:
+        SUITES[args.suite](suite)
+    except ModelError as error:
+        progress("FAIL: %s" % error)
+        return 1
+    for error in suite.model_errors[:20]:
+        progress("MODEL: %s" % error)
+    if suite.model_errors:
+        progress("FAIL: the model disagrees with the Decoding algorithm in %d values" % len(suite.model_errors))
+        return 1
+    suite.write()
+    streams = sum(case.streams for case in suite.cases)
+    steps = sum(len(case.expected) for case in suite.cases)
+    progress("map_vectors: %d cases, %d streams, %d steps, largest metric %d, %d zero LLRs, %d flag-decided outputs"
+             % (len(suite.cases), streams, steps, suite.metric_max, suite.zero_llrs, suite.flag_decided))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
