@@ -26,10 +26,9 @@ TAG_BITS = 24
 # Bound cases must drive a stored metric this close to the 248 of the Decoding algorithm
 METRIC_TARGET = 240
 
-# Outer codes whose second output depends on the state only: (1 + D + D^2, D + D^2) and its swap
+# Outer codes with a code bit that depends on the state only: ff_7_6 is (1 + D + D^2, D + D^2)
 STATE_OUTPUT = {
-    "ff_state": (codes.feedforward([1, 1, 1], [0, 1, 1], 2), 2),
-    "ff_state_swap": (codes.feedforward([0, 1, 1], [1, 1, 1], 2), 2),
+    "ff_6_7": (codes.feedforward([0, 1, 1], [1, 1, 1], 2), 2),
 }
 
 
@@ -370,7 +369,7 @@ def suite_corner(suite):
             case.drain()
 
     # Outputs that depend on the state only
-    for name in STATE_OUTPUT:
+    for name in ["ff_7_6"] + list(STATE_OUTPUT):
         case = suite.case("outer_%s" % name, "outer", name, named_trellis(name))
         for profile, known, last in (("codeword", 1, 1), ("random", 0, 0), ("ties", 1, 1), ("maxmag", 0, 1)):
             steps = int(rng.integers(20, 250))

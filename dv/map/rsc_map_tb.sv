@@ -1,0 +1,378 @@
+// Max-log-MAP engine testbench
+
+module rsc_map_tb
+  import rsc_pkg::*;
+  import rsc_tb_util_pkg::*;
+#(
+    parameter int unsigned S = S_LARGE
+);
+
+  localparam longint unsigned WATCHDOG_CLOCKS = 20_000_000;
+  localparam int unsigned RESET_CLOCKS = 3;
+  localparam int unsigned QUIET_CLOCKS = 8;
+  // Results trail their steps by 4L advances plus the engine's pipeline
+  localparam int unsigned DRAIN_LIMIT = 4 * MAP_WINDOW + 96;
+  // Clocks that busy may stay high after the last result or a kill
+  localparam int unsigned BUSY_TAIL = 4;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned STREAM_W = 16;
+
+  typedef logic [SISO_TAG_W-1:0] tag_t;
+
+  typedef struct {
+    byte op;
+    int count;
+    int stream;
+    bit first;
+    bit known;
+    bit last;
+    bit stream_end;
+    int a;
+    int b;
+    int tag;
+  } line_t;
+
+  typedef struct {
+    int stream;
+    int tag;
+    int hm;
+    int hc1;
+    int hc0;
+    int ext_a;
+    int ext_b;
+  } result_t;
+
+  logic clk;
+  longint unsigned cycle;
+  logic rst_n;
+  rsc_siso_if siso ();
+
+  rsc_tb_clock #(
+      .MAX_CYCLES(WATCHDOG_CLOCKS)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
+
+  rsc_map_engine u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .siso (siso)
+  );
+
+  // Test state
+  string out_dir;
+  string suite;
+  string case_name;
+  int unsigned seed;
+  int idle_percent = 10;
+  line_t lines[$];
+  result_t expected[$];
+  result_t pending[$];
+  int next_expected;
+  logic [STREAM_W-1:0] drive_stream;
+  int stream_steps;
+  bit stream_ended;
+  int end_cycle;
+  int busy_tail;
+  bit busy_reported;
+  int errors = 0;
+  int checked = 0;
+  int dropped = 0;
+  int streams = 0;
+  int drain_min = 0;
+  int drain_max = 0;
+  string drop_reason = "before any stream";
+
+  function automatic void error(string text);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $display("error: case %s cycle %0d: %s", case_name, cycle, text);
+    end
+  endfunction
+
+  // Drop what an earlier stream still owes
+  function automatic void drop_pending(string reason);
+    dropped += pending.size();
+    pending.delete();
+    stream_ended = 1'b0;
+    busy_reported = 1'b0;
+    drop_reason = reason;
+  endfunction
+
+  // Queue the results of a stream at its first step
+  function automatic void open_stream(int stream);
+    drop_pending($sformatf("the first step of stream %0d", stream));
+    while (next_expected < expected.size() && expected[next_expected].stream < stream) begin
+      next_expected++;
+    end
+    while (next_expected < expected.size() && expected[next_expected].stream == stream) begin
+      pending.push_back(expected[next_expected]);
+      next_expected++;
+    end
+    stream_steps = pending.size();
+    streams++;
+  endfunction
+
+  function automatic void compare(result_t want);
+    int got_tag;
+    got_tag = int'(siso.out_tag);
+    if (got_tag != want.tag || int'(siso.out_hard_m) != want.hm || int'(siso.out_hard_c[1]) != want.hc1 ||
+        int'(siso.out_hard_c[0]) != want.hc0 || int'(siso.out_ext_a) != want.ext_a ||
+        int'(siso.out_ext_b) != want.ext_b) begin
+      error($sformatf(
+            "stream %0d step %0d: tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d, model tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d",
+            want.stream, stream_steps - pending.size() - 1, got_tag, siso.out_hard_m, siso.out_hard_c[1],
+            siso.out_hard_c[0], siso.out_ext_a, siso.out_ext_b, want.tag, want.hm, want.hc1, want.hc0,
+            want.ext_a, want.ext_b));
+    end
+  endfunction
+
+  // Check every result, and busy, at every clock edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (siso.out_valid) begin
+        checked++;
+        if (pending.size() == 0) begin
+          error($sformatf("result with tag %06h after %s", siso.out_tag, drop_reason));
+        end else begin
+          result_t want;
+          want = pending.pop_front();
+          compare(want);
+          if (pending.size() == 0 && stream_ended) begin
+            int drain;
+            drain = int'(cycle) - end_cycle;
+            drain_min = (drain_min == 0 || drain < drain_min) ? drain : drain_min;
+            drain_max = (drain > drain_max) ? drain : drain_max;
+          end
+        end
+      end
+
+      // Busy covers every result still owed after the end step
+      if (stream_ended && pending.size() > 0 && !siso.busy && int'(cycle) > end_cycle && !busy_reported) begin
+        busy_reported = 1'b1;
+        error($sformatf("busy low with %0d results of stream %0d owed", pending.size(),
+                        int'(drive_stream)));
+      end
+      busy_tail = (pending.size() == 0 && siso.busy) ? busy_tail + 1 : 0;
+      if (busy_tail == BUSY_TAIL + 1) begin
+        error($sformatf("busy still high %0d clocks after %s", BUSY_TAIL,
+                        stream_ended ? "the last result" : drop_reason));
+      end
+
+      if (siso.kill) begin
+        drop_pending("a kill");
+      end
+      if (siso.in_valid && siso.in_first) begin
+        open_stream(int'(drive_stream));
+      end
+      if (siso.in_valid && siso.in_end) begin
+        stream_ended = 1'b1;
+        end_cycle = int'(cycle);
+      end
+    end else begin
+      drop_pending("a reset");
+      busy_tail = 0;
+    end
+  end
+
+  // Bus drive
+  task automatic drive_idle(bit flush = 1'b0, bit kill = 1'b0);
+    siso.in_valid <= 1'b0;
+    siso.in_first <= 1'b0;
+    siso.in_known_start <= 1'b0;
+    siso.in_last <= 1'b0;
+    siso.in_end <= 1'b0;
+    siso.in_flush <= flush;
+    siso.kill <= kill;
+    siso.in_llr_a <= llr_t'($urandom_range(63));
+    siso.in_llr_b <= llr_t'($urandom_range(63));
+    siso.in_tag <= tag_t'($urandom);
+    @(posedge clk);
+  endtask
+
+  task automatic drive_step(line_t line);
+    siso.in_valid <= 1'b1;
+    siso.in_first <= line.first;
+    siso.in_known_start <= line.known;
+    siso.in_last <= line.last;
+    siso.in_end <= line.stream_end;
+    siso.in_flush <= 1'b0;
+    siso.kill <= 1'b0;
+    siso.in_llr_a <= llr_t'(line.a);
+    siso.in_llr_b <= llr_t'(line.b);
+    siso.in_tag <= tag_t'(line.tag);
+    drive_stream <= STREAM_W'(line.stream);
+    @(posedge clk);
+  endtask
+
+  task automatic apply_reset();
+    siso.in_valid <= 1'b0;
+    siso.kill <= 1'b0;
+    rst_n <= 1'b0;
+    repeat (RESET_CLOCKS) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Wait for the stream's last result and for busy to fall, then look for strays
+  task automatic drain();
+    int clocks;
+    clocks = 0;
+    while ((pending.size() > 0 || siso.busy) && clocks < DRAIN_LIMIT) begin
+      drive_idle();
+      clocks++;
+    end
+    if (pending.size() > 0) begin
+      error($sformatf("%0d of %0d results never arrived, next tag %06h", pending.size(), stream_steps,
+                      pending[0].tag));
+      drop_pending("a failed drain");
+    end
+    repeat (QUIET_CLOCKS) drive_idle();
+  endtask
+
+  // Vector files
+  task automatic read_case(string dir);
+    int fd;
+    int count;
+    string op;
+    line_t line;
+    result_t result;
+
+    lines.delete();
+    fd = open_vectors({dir, "/drive.txt"}, count);
+    for (int i = 0; i < count; i++) begin
+      line = '{default: 0};
+      if ($fscanf(fd, "%s", op) != 1) begin
+        $display("FAIL: %s/drive.txt ends at line %0d", dir, i);
+        $finish;
+      end
+      line.op = op[0];
+      if (op == "S") begin
+        int first, known, last, stream_end;
+        void'($fscanf(fd, "%d %d %d %d %d %d %d %d", line.stream, first, known, last, stream_end, line.a,
+                      line.b, line.tag));
+        line.first = first != 0;
+        line.known = known != 0;
+        line.last = last != 0;
+        line.stream_end = stream_end != 0;
+      end else if (op == "B" || op == "F") begin
+        void'($fscanf(fd, "%d", line.count));
+      end else if (op != "D" && op != "K" && op != "R") begin
+        $display("FAIL: %s/drive.txt has an unknown line %s", dir, op);
+        $finish;
+      end
+      lines.push_back(line);
+    end
+    $fclose(fd);
+
+    expected.delete();
+    next_expected = 0;
+    fd = open_vectors({dir, "/expected.txt"}, count);
+    for (int i = 0; i < count; i++) begin
+      if ($fscanf(fd, "%d %d %d %d %d %d %d", result.stream, result.tag, result.hm, result.hc1, result.hc0,
+                  result.ext_a, result.ext_b) != 7) begin
+        $display("FAIL: %s/expected.txt ends at line %0d", dir, i);
+        $finish;
+      end
+      expected.push_back(result);
+    end
+    $fclose(fd);
+  endtask
+
+  // Replay one case under its configuration
+  task automatic run_case(string dir);
+    read_case(dir);
+    foreach (lines[i]) begin
+      case (lines[i].op)
+        "S": begin
+          if (!lines[i].first && $urandom_range(99) < idle_percent) begin
+            repeat ($urandom_range(3, 1)) drive_idle();
+          end
+          drive_step(lines[i]);
+        end
+        "B": repeat (lines[i].count) drive_idle();
+        "F": repeat (lines[i].count) drive_idle(1'b1);
+        "K": drive_idle(1'b0, 1'b1);
+        "R": apply_reset();
+        "D": drain();
+        default: ;
+      endcase
+    end
+    drive_idle();
+    if (pending.size() > 0) begin
+      error($sformatf("case ends with %0d results owed", pending.size()));
+    end
+  endtask
+
+  initial begin
+    int fd;
+    int cases;
+    string mode;
+    string code;
+    int scale;
+    string trellis_text;
+    trellis_t trellis;
+
+    rst_n = 1'b0;
+    drive_stream = '0;
+    siso.mode = MODE_INNER;
+    siso.rule = RULE_HAGENAUER;
+    siso.scale = '0;
+    siso.trellis = '0;
+    siso.in_valid = 1'b0;
+    siso.in_first = 1'b0;
+    siso.in_known_start = 1'b0;
+    siso.in_last = 1'b0;
+    siso.in_flush = 1'b0;
+    siso.in_end = 1'b0;
+    siso.kill = 1'b0;
+    siso.in_llr_a = '0;
+    siso.in_llr_b = '0;
+    siso.in_tag = '0;
+
+    out_dir = out_folder();
+    seed = plusarg_seed();
+    void'($urandom(seed));
+    void'($value$plusargs("idle=%d", idle_percent));
+    if (!$value$plusargs("suite=%s", suite)) begin
+      $display("FAIL: no +suite=");
+      $finish;
+    end
+    $display("rsc_map_tb: S %0d suite %s seed %0d idle %0d%%", S, suite, seed, idle_percent);
+    make_vectors($sformatf("dv/map/map_vectors.py --suite %s", suite), S, seed, out_dir);
+
+    // Start from the random initial state through one reset
+    @(posedge clk);
+    apply_reset();
+
+    fd = open_vectors({out_dir, "/cases.txt"}, cases);
+    for (int number = 0; number < cases; number++) begin
+      if ($fscanf(fd, "%s %s %d %s %s", case_name, mode, scale, trellis_text, code) != 5) begin
+        $display("FAIL: cases.txt ends at case %0d", number);
+        $finish;
+      end
+      void'($sscanf(trellis_text, "0x%h", trellis));
+
+      // Change the configuration while the engine is idle
+      siso.mode <= (mode == "outer") ? MODE_OUTER : MODE_INNER;
+      siso.rule <= rel_rule_e'($urandom_range(1));
+      siso.scale <= SCALE_W'(scale);
+      siso.trellis <= trellis;
+      drive_idle();
+      run_case({out_dir, "/", case_name});
+      $display("progress: case %0d of %0d %s (%s code %s nu %0d scale %0d), %0d results checked, %0d errors",
+               number + 1, cases, case_name, mode, code, trellis.nu, scale, checked, errors);
+    end
+    $fclose(fd);
+
+    $display("rsc_map_tb: %0d streams, %0d results checked, %0d dropped by a kill, reset or new stream",
+             streams, checked, dropped);
+    $display("rsc_map_tb: last result %0d to %0d clocks after the end step", drain_min, drain_max);
+    if (checked == 0) begin
+      error("no result checked");
+    end
+    report_cases(cases, errors);
+    $finish;
+  end
+
+endmodule
