@@ -24,14 +24,14 @@ export TMPDIR := /tmp
 
 MODEL_LISTS := -f dv/models/models.f
 
-.PHONY: help lint lint-header filelists test coverage elab model synth pnr mutants mutants-ci ci clean \
+.PHONY: help lint lint-header lint-units elab-units filelists test coverage elab model synth pnr mutants mutants-ci ci clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "make lint                  Verilator -Wall and slang on both builds, register header compile"
+	@echo "make lint                  Verilator -Wall and slang on both builds and LINT_UNITS, register header compile"
 	@echo "make test BUILD=large|small [TEST=name] [SEED=n] [COVERAGE=1]"
 	@echo "make coverage              line, branch and cover-point figures from make test COVERAGE=1"
-	@echo "make elab                  Yosys latch, loop and driver checks on both builds"
+	@echo "make elab                  Yosys latch, loop and driver checks on both builds and LINT_UNITS"
 	@echo "make model                 reference model curves"
 	@echo "make synth [BUILD=...]     synthesis to IHP SG13G2 cells, area by unit and timing at the slow corner"
 	@echo "make synth-timing          the timing step of make synth again, on its netlist"
@@ -44,7 +44,7 @@ help:
 filelists:
 	@scripts/check_filelists.sh
 
-lint: filelists lint-header $(addprefix lint-,$(BUILDS))
+lint: filelists lint-header $(addprefix lint-,$(BUILDS)) lint-units
 	@echo "lint: PASS"
 
 # Register header compiled as C and C++ against values of the Interface specification
@@ -64,6 +64,20 @@ $(addprefix lint-,$(BUILDS)): lint-%: filelists
 	slang -Werror --quiet -f rtl/rsc_$*.f $(MODEL_LISTS) --top $(TOP) \
 		$(foreach p,$(TOP_PARAMS),-G $(p))
 
+# Layout tops of units that the decoder does not instance yet, linted on their own with both builds' lists
+LINT_UNITS ?= rsc_map_engine_pnr
+
+lint-units: filelists
+	@for unit in $(LINT_UNITS); do \
+		for build in $(BUILDS); do \
+			echo "lint: verilator -Wall, build $$build, top $$unit"; \
+			verilator --lint-only -Wall --timing rtl/rsc_waivers.vlt -f rtl/rsc_$$build.f $(MODEL_LISTS) \
+				syn/units/$$unit.sv --top-module $$unit; \
+			echo "lint: slang, build $$build, top $$unit"; \
+			slang -Werror --quiet -f rtl/rsc_$$build.f $(MODEL_LISTS) syn/units/$$unit.sv --top $$unit; \
+		done; \
+	done
+
 # Simulation
 test:
 	@which verilator > /dev/null || { echo "FAIL: verilator not found"; exit 1; }
@@ -78,8 +92,17 @@ coverage:
 	python3 scripts/coverage.py --out $(OUT) --build $(COVERAGE_BUILDS)
 
 # Elaboration checks
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-units
 	@echo "elab: PASS"
+
+elab-units:
+	@mkdir -p $(OUT)/elab
+	@for unit in $(LINT_UNITS); do \
+		{ cat rtl/rsc_large.f; echo syn/units/$$unit.sv; } > $(OUT)/elab/$$unit.f; \
+		echo "elab: yosys, top $$unit, log $(OUT)/elab/$$unit.log"; \
+		ELAB_TOP=$$unit ELAB_PARAMS="" ELAB_FILELIST=$(OUT)/elab/$$unit.f \
+			PLATFORM_DIR=$(PLATFORM_DIR) yosys -q -l $(OUT)/elab/$$unit.log -c syn/elab.tcl; \
+	done
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(OUT)/elab

@@ -380,7 +380,10 @@ writes window ``P``, runs the acquisition over window ``P - 1``, the forward rec
 backward recursion over window ``P - 3``, and delivers window ``P - 4`` in step order. Backward passes over the short last
 window wait out the empty part of their period first. The result of step ``s`` therefore leaves ``4L`` advances after
 the step, plus the engine's fixed pipeline, so the engine runs ``4L = 128`` drain clocks plus its pipeline after the
-stream's last step. It reports itself busy until it has delivered step ``n - 1``.
+stream's last step. It reports itself busy until it has delivered step ``n - 1``. The fixed pipeline of
+``rsc_map_engine`` is 9 clocks, so a step's result leaves ``4L`` advances plus 9 clocks after the step, and step
+``n - 1`` leaves 137 clocks after the step marked ``end`` (128 drain clocks and the pipeline), with ``busy`` high from
+the clock after the first step to the clock of that last result.
 
 A step marked ``first`` starts a new stream and drops any result of an earlier stream that was not yet delivered, and a
 kill from the decoder drops them at once. Either way nothing of the earlier stream leaves the engine afterwards.

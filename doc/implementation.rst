@@ -13,7 +13,8 @@ simulated with the top-level testbench (``make gate``).
 coverage, and each test leaves ``coverage.dat`` in its output folder. ``make coverage`` reads that data and gives the
 line, branch and cover-point figures of both builds, with the exclusions of ``dv/coverage/exclusions.tsv``.
 ``make elab`` has Yosys read the whole design and fails on any latch, combinational loop, undriven or multiply driven
-net.
+net. Both targets also check the layout tops named in ``LINT_UNITS``, which hold units that the decoder does not
+instance yet. At present that is the max-log-MAP engine, through ``rsc_map_engine_pnr``.
 
 Outputs go to ``build/`` unless you set ``OUT``. A test leaves its compile and run logs in ``build/<BUILD>/<test>/``.
 
@@ -198,7 +199,8 @@ the section Synthesis and timing), so ``make pnr`` lays it out one unit at a tim
 as ``rsc_frame_sync_pnr``. Each layout top has flat ports, because the flow's frontend refuses interface ports at the
 top, and it sets the large build's parameters (S = 8) unless this section says otherwise. ``DESIGN_PARAMS`` overrides
 them, and a unit with flat ports of its own (such as ``rsc_ram``) can be named directly. The SISO engine is laid out by
-its sub-units (``rsc_output_calc``, ``rsc_metric_manager``, ``rsc_htu`` and ``rsc_rtu_pnr``). At the end of each run
+its sub-units (``rsc_output_calc``, ``rsc_metric_manager``, ``rsc_htu`` and ``rsc_rtu_pnr``). The max-log-MAP engine
+has the layout top ``rsc_map_engine_pnr``, with the ports of the step interface that it uses. At the end of each run
 ``syn/final_checks.tcl`` writes the worst setup and hold slack of each corner and the routed net count to
 ``reports/.../6_final_checks.rpt``, which ``scripts/pnr_table.py`` reads with the flow's own reports.
 

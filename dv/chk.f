@@ -12,6 +12,9 @@ dv/rx/rsc_ingress_chk.sv
 dv/rx/rsc_llr_store_chk.sv
 dv/siso/rsc_metric_manager_chk.sv
 dv/siso/rsc_siso_chk.sv
+dv/map/rsc_map_engine_chk.sv
+dv/map/rsc_map_recursion_chk.sv
+dv/map/rsc_map_llr_chk.sv
 dv/enc/rsc_encoder_chk.sv
 dv/formal/rsc_qpp_gen_fchk.sv
 dv/formal/rsc_metric_manager_fchk.sv

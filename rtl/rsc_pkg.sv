@@ -123,6 +123,38 @@ package rsc_pkg;
   localparam int unsigned MAP_BANKS = 4;
   localparam int unsigned MAP_SUM_W = 10;
   localparam int unsigned MAP_LLR_W = MAP_SUM_W + 1;
+  localparam int unsigned MAP_OFFSET_W = $clog2(MAP_WINDOW);
+  localparam int unsigned MAP_BANK_W = $clog2(MAP_BANKS);
+  localparam int unsigned MAP_REACH_W = $clog2(NU_MAX + 1);
+  localparam int unsigned MAP_COUNT_W = N_W + 1;
+  localparam int MAP_SUM_MAX = (1 << MAP_SUM_W) - 1;
+
+  // Start metrics of a max-log-MAP recursion
+  typedef enum logic [1:0] {
+    MAP_START_EQUAL    = 2'd0,
+    MAP_START_STATE0   = 2'd1,
+    MAP_START_HANDOVER = 2'd2
+  } map_start_e;
+
+  // Cost of a label bit against an LLR
+  function automatic logic [LLR_W-1:0] bit_cost(logic label_bit, llr_t llr);
+    if (llr[LLR_W-1] == label_bit) begin
+      return '0;
+    end
+    return label_bit ? LLR_W'(llr) : LLR_W'(-llr);
+  endfunction
+
+  // Branch cost of a label pair, the upper bit against a and the lower bit against b
+  localparam int unsigned MAP_LABELS = 4;
+
+  function automatic logic [LLR_W-1:0] label_cost(logic [1:0] label, llr_t llr_a, llr_t llr_b);
+    return bit_cost(label[1], llr_a) + bit_cost(label[0], llr_b);
+  endfunction
+
+  // Successor i of state p in a trellis of the given memory
+  function automatic int unsigned succ(int unsigned p, int unsigned i, int unsigned memory);
+    return ((p << 1) | i) & ((1 << memory) - 1);
+  endfunction
 
   // Descriptor, 32 bytes in four little-endian 64-bit words
   typedef struct packed {
@@ -201,6 +233,32 @@ package rsc_pkg;
     MODE_INNER = 1'b0,
     MODE_OUTER = 1'b1
   } siso_mode_e;
+
+  // Window bank entry of one step
+  typedef struct packed {
+    logic [SISO_TAG_W-1:0] tag;
+    llr_t llr_a;
+    llr_t llr_b;
+    logic first;
+    logic known_start;
+    logic last;
+    logic stream_end;
+  } map_step_t;
+
+  // Output buffer entry of one decided step
+  typedef struct packed {
+    logic [SISO_TAG_W-1:0] tag;
+    logic hard_m;
+    logic [1:0] hard_c;
+    llr_t ext_a;
+    llr_t ext_b;
+  } map_result_t;
+
+  // Alpha buffer entry of one step
+  typedef struct packed {
+    logic [MAP_REACH_W-1:0] reach;
+    pm_t [M_MAX-1:0] metric;
+  } map_alpha_t;
 
   // Decode datapath sizes
   localparam int unsigned S_MAX = S_LARGE;

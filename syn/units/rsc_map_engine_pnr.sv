@@ -1,0 +1,68 @@
+// Max-log-MAP engine layout top
+
+module rsc_map_engine_pnr
+  import rsc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration
+    input siso_mode_e               mode,
+    input logic       [SCALE_W-1:0] scale,
+    input trellis_t                 trellis,
+
+    // Steps in
+    input logic                  in_valid,
+    input logic                  in_first,
+    input logic                  in_known_start,
+    input logic                  in_last,
+    input logic                  in_end,
+    input llr_t                  in_llr_a,
+    input llr_t                  in_llr_b,
+    input logic [SISO_TAG_W-1:0] in_tag,
+    input logic                  kill,
+
+    // Results out
+    output logic                  busy,
+    output logic                  out_valid,
+    output logic [SISO_TAG_W-1:0] out_tag,
+    output logic                  out_hard_m,
+    output logic [           1:0] out_hard_c,
+    output llr_t                  out_ext_a,
+    output llr_t                  out_ext_b
+);
+
+  rsc_siso_if siso ();
+
+  // Configuration and steps
+  assign siso.mode = mode;
+  assign siso.rule = RULE_HAGENAUER;
+  assign siso.scale = scale;
+  assign siso.trellis = trellis;
+  assign siso.in_valid = in_valid;
+  assign siso.in_first = in_first;
+  assign siso.in_known_start = in_known_start;
+  assign siso.in_last = in_last;
+  assign siso.in_flush = 1'b0;
+  assign siso.in_end = in_end;
+  assign siso.kill = kill;
+  assign siso.in_llr_a = in_llr_a;
+  assign siso.in_llr_b = in_llr_b;
+  assign siso.in_tag = in_tag;
+
+  // Results
+  assign busy = siso.busy;
+  assign out_valid = siso.out_valid;
+  assign out_tag = siso.out_tag;
+  assign out_hard_m = siso.out_hard_m;
+  assign out_hard_c = siso.out_hard_c;
+  assign out_ext_a = siso.out_ext_a;
+  assign out_ext_b = siso.out_ext_b;
+
+  rsc_map_engine u_map_engine (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .siso (siso)
+  );
+
+endmodule
