@@ -27,7 +27,7 @@ def branch_costs(trellis, mode, a, b):
 class Stream:
     """One stream of n steps: forward metrics, windowed backward metrics, flags and LLRs."""
 
-    def __init__(self, trellis, mode, scale, a, b, known, terminated):
+    def __init__(self, trellis, mode, scale, a, b, known, terminated, full_acquisition_end=True):
         self.nu = trellis.nu
         self.count = trellis.states
         self.mode = mode
@@ -37,6 +37,7 @@ class Stream:
         self.n = len(self.a)
         self.known = bool(known)
         self.terminated = bool(terminated)
+        self.full_acquisition_end = full_acquisition_end
         states = np.arange(self.count)
         self.pred = np.stack([(states >> 1) | (j << (self.nu - 1)) for j in (0, 1)], axis=1)
         self.succ = np.stack([((states << 1) | i) & (self.count - 1) for i in (0, 1)], axis=1)
@@ -84,7 +85,8 @@ class Stream:
                 beta = self.end_metrics()
             else:
                 acquire_end = min(end + WINDOW, self.n)
-                beta = self.end_metrics() if w + 1 == windows - 1 else np.zeros(self.count, dtype=np.int64)
+                end_rule = w + 1 == windows - 1 and (self.full_acquisition_end or acquire_end - end < WINDOW)
+                beta = self.end_metrics() if end_rule else np.zeros(self.count, dtype=np.int64)
                 for s in range(acquire_end - 1, end - 1, -1):
                     beta = self.backward_step(beta, s)
             for s in range(end - 1, start - 1, -1):

@@ -108,6 +108,7 @@ class Suite:
         self.metric_max = 0
         self.zero_llrs = 0
         self.flag_decided = 0
+        self.acquisition_decided = 0
 
     def case(self, name, mode, code, trellis, scale=None):
         case = Case(self, name, mode, code, trellis, int(self.rng.integers(0, 17)) if scale is None else scale)
@@ -281,6 +282,31 @@ def suite_lengths(suite):
             case.stream(a, b, known, last, random_bubbles(rng, steps, 0.05))
             case.drain()
 
+    # Exactly L steps after a window, where the acquisition from the terminated end decides an output
+    for windows in range(2, 6):
+        for nu in (1, 3, 4, 4):
+            found = None
+            for attempt in range(300):
+                if attempt % 20 == 0:
+                    trellis = random_outer(nu, rng)
+                steps = windows * WINDOW
+                a, b = vectors.siso_inputs(pick(rng, ["codeword", "random"]), "outer", trellis, steps, rng)
+                known = int(rng.integers(0, 2))
+                full = map_reference.Stream(trellis, "outer", 16, a, b, known, True).outputs()
+                short = map_reference.Stream(trellis, "outer", 16, a, b, known, True, False).outputs()
+                if any((full[name] != short[name]).any() for name in map_reference.OUTPUTS):
+                    found = (trellis, a, b, known)
+                    break
+            if found is None:
+                continue
+            suite.acquisition_decided += 1
+            case = suite.case("outer_acquisition_%d_nu%d_%d" % (windows, nu, suite.acquisition_decided), "outer",
+                              "random_outer", found[0], 16)
+            case.stream(found[1], found[2], found[3], 1)
+            case.drain()
+    if suite.acquisition_decided == 0:
+        raise ModelError("no stream found where the acquisition from the terminated end decides an output")
+
     # Inner streams, whose last step leaves the end open
     for nu in range(1, 5):
         trellis = random_inner(nu, rng)
@@ -342,31 +368,31 @@ def suite_corner(suite):
     if suite.metric_max < METRIC_TARGET:
         raise ModelError("stored metrics reach only %d, below %d" % (suite.metric_max, METRIC_TARGET))
 
-    # Large backward spreads where the unreachable-state flags decide a result. The search takes a new table
-    # now and then, because on some tables they never do, and it keeps a stream where they change an LLR
-    # when none is found where they change an output.
-    for nu in (3, 4):
+    # Large backward spreads where the unreachable-state flags decide a result. A flag changes an output mostly
+    # where it empties a minimum, and a scale of a few sixteenths keeps the extrinsic of that LLR below the clip.
+    for nu in (2, 3, 4):
         for known, last in ((1, 0), (0, 1), (1, 1)):
             found = None
             for attempt in range(1000):
-                if attempt % 100 == 0:
+                if attempt % 50 == 0:
                     trellis = random_outer(nu, rng)
-                steps = int(rng.integers(nu, 2 * WINDOW))
-                a, b = vectors.siso_inputs("maxmag", "outer", trellis, steps, rng)
-                spec = map_reference.Stream(trellis, "outer", 16, a, b, known, last)
+                steps = int(rng.integers(nu, 3 * WINDOW))
+                scale = int(rng.integers(1, 5))
+                a, b = vectors.siso_inputs(pick(rng, ["maxmag", "random"]), "outer", trellis, steps, rng)
+                spec = map_reference.Stream(trellis, "outer", scale, a, b, known, last)
                 flagged = spec.outputs()
                 plain = spec.outputs(flags=False)
                 if any((flagged[name] != plain[name]).any() for name in map_reference.OUTPUTS):
-                    found = (trellis, a, b)
+                    found = (trellis, a, b, scale)
                     break
-                if found is None and (flagged["llr"] != plain["llr"]).any():
-                    found = (trellis, a, b)
             if found is None:
                 raise ModelError("no flag-decided stream found at nu %d" % nu)
             case = suite.case("outer_flags_nu%d_known%d_last%d" % (nu, known, last), "outer", "random_outer",
-                              found[0], 16)
+                              found[0], found[3])
             case.stream(found[1], found[2], known, last)
             case.drain()
+    if suite.flag_decided == 0:
+        raise ModelError("no result decided by the unreachable-state flags")
 
     # Outputs that depend on the state only
     for name in ["ff_7_6"] + list(STATE_OUTPUT):
@@ -491,8 +517,10 @@ def main():
     suite.write()
     streams = sum(case.streams for case in suite.cases)
     steps = sum(len(case.expected) for case in suite.cases)
-    progress("map_vectors: %d cases, %d streams, %d steps, largest metric %d, %d zero LLRs, %d flag-decided outputs"
-             % (len(suite.cases), streams, steps, suite.metric_max, suite.zero_llrs, suite.flag_decided))
+    progress("map_vectors: %d cases, %d streams, %d steps, largest metric %d, %d zero LLRs, %d flag-decided outputs, "
+             "%d streams decided by the acquisition's end rule" % (len(suite.cases), streams, steps, suite.metric_max,
+                                                                   suite.zero_llrs, suite.flag_decided,
+                                                                   suite.acquisition_decided))
     return 0
 
 

@@ -10,9 +10,11 @@ module rsc_map_tb
   localparam longint unsigned WATCHDOG_CLOCKS = 20_000_000;
   localparam int unsigned RESET_CLOCKS = 3;
   localparam int unsigned QUIET_CLOCKS = 8;
-  // Results trail their steps by 4L advances plus the engine's pipeline
-  localparam int unsigned DRAIN_LIMIT = 4 * MAP_WINDOW + 96;
-  // Clocks that busy may stay high after the last result or a kill
+  // A result leaves 4L advances plus the pipeline after its step
+  localparam int unsigned DELAY_ADVANCES = 4 * MAP_WINDOW;
+  localparam int unsigned PIPELINE_CLOCKS = 9;
+  localparam int unsigned DRAIN_LIMIT = DELAY_ADVANCES + PIPELINE_CLOCKS + 64;
+  // Busy falls the clock after the last result, and within this many clocks of a kill or reset
   localparam int unsigned BUSY_TAIL = 4;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned STREAM_W = 16;
@@ -72,8 +74,11 @@ module rsc_map_tb
   int next_expected;
   logic [STREAM_W-1:0] drive_stream;
   int stream_steps;
+  bit stream_open;
   bit stream_ended;
+  int first_cycle;
   int end_cycle;
+  int advance_cycle[$];
   int busy_tail;
   bit busy_reported;
   int errors = 0;
@@ -95,8 +100,10 @@ module rsc_map_tb
   function automatic void drop_pending(string reason);
     dropped += pending.size();
     pending.delete();
+    stream_open = 1'b0;
     stream_ended = 1'b0;
     busy_reported = 1'b0;
+    advance_cycle.delete();
     drop_reason = reason;
   endfunction
 
@@ -111,18 +118,29 @@ module rsc_map_tb
       next_expected++;
     end
     stream_steps = pending.size();
+    stream_open = 1'b1;
+    first_cycle = int'(cycle);
     streams++;
   endfunction
 
   function automatic void compare(result_t want);
     int got_tag;
+    int step;
+    step = stream_steps - pending.size() - 1;
+    if (advance_cycle.size() <= step + DELAY_ADVANCES) begin
+      error($sformatf("stream %0d step %0d leaves before %0d advances", want.stream, step, DELAY_ADVANCES));
+    end else if (int'(cycle) != advance_cycle[step+DELAY_ADVANCES] + PIPELINE_CLOCKS) begin
+      error($sformatf("stream %0d step %0d leaves %0d clocks after its %0dth advance, not %0d", want.stream,
+                      step, int'(cycle) - advance_cycle[step+DELAY_ADVANCES], DELAY_ADVANCES,
+                      PIPELINE_CLOCKS));
+    end
     got_tag = int'(siso.out_tag);
     if (got_tag != want.tag || int'(siso.out_hard_m) != want.hm || int'(siso.out_hard_c[1]) != want.hc1 ||
         int'(siso.out_hard_c[0]) != want.hc0 || int'(siso.out_ext_a) != want.ext_a ||
         int'(siso.out_ext_b) != want.ext_b) begin
       error($sformatf(
             "stream %0d step %0d: tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d, model tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d",
-            want.stream, stream_steps - pending.size() - 1, got_tag, siso.out_hard_m, siso.out_hard_c[1],
+            want.stream, step, got_tag, siso.out_hard_m, siso.out_hard_c[1],
             siso.out_hard_c[0], siso.out_ext_a, siso.out_ext_b, want.tag, want.hm, want.hc1, want.hc0,
             want.ext_a, want.ext_b));
     end
@@ -148,15 +166,15 @@ module rsc_map_tb
         end
       end
 
-      // Busy covers every result still owed after the end step
-      if (stream_ended && pending.size() > 0 && !siso.busy && int'(cycle) > end_cycle && !busy_reported) begin
+      // Busy covers every result still owed from the clock after the first step
+      if (stream_open && pending.size() > 0 && !siso.busy && int'(cycle) > first_cycle && !busy_reported) begin
         busy_reported = 1'b1;
         error($sformatf("busy low with %0d results of stream %0d owed", pending.size(),
                         int'(drive_stream)));
       end
       busy_tail = (pending.size() == 0 && siso.busy) ? busy_tail + 1 : 0;
-      if (busy_tail == BUSY_TAIL + 1) begin
-        error($sformatf("busy still high %0d clocks after %s", BUSY_TAIL,
+      if (busy_tail == (stream_ended ? 2 : BUSY_TAIL + 1)) begin
+        error($sformatf("busy still high %0d clocks after %s", busy_tail - 1,
                         stream_ended ? "the last result" : drop_reason));
       end
 
@@ -169,6 +187,11 @@ module rsc_map_tb
       if (siso.in_valid && siso.in_end) begin
         stream_ended = 1'b1;
         end_cycle = int'(cycle);
+      end
+
+      // Count advances: the steps of the stream and every clock after its end
+      if (stream_open && (siso.in_valid || stream_ended)) begin
+        advance_cycle.push_back(int'(cycle));
       end
     end else begin
       drop_pending("a reset");
