@@ -20,6 +20,9 @@ Testbench          What it covers
 ``rsc_siso_tb``    one SISO engine against the model's engine: every code size, both numberings, both modes, both
                    reliability rules, ties, erasures, maximum magnitudes, windows with and without an end, idle
                    clocks, reset in mid-window, and a new trellis size before every long window
+``rsc_map_tb``     one max-log-MAP engine against the model's max-log-MAP SISO: every code size in both modes,
+                   gearbox bubbles at every rate, every last-window length, kills, resets and new streams during
+                   the drain (section Max-log-MAP engine testbench)
 ``rsc_dp_tb``      the decode datapath with its real engines: every extrinsic of every half, every decision, the
                    iteration count, ``corrected_bits``, the status and the output words, for every rate, both
                    builds and both inner-code classes, with parity, bus error and abort cases, including an
@@ -57,6 +60,70 @@ The coverage build can draw different stimulus from the same ``SEED`` than the p
 (``make test BUILD=large TEST=top_table_commit SEED=1``, with and without ``COVERAGE=1``). Reproduce a failure seen only
 with ``COVERAGE=1`` on the coverage build, or look for it with other seeds on the plain one.
 
+Max-log-MAP engine testbench
+----------------------------
+
+``rsc_map_tb`` drives one ``rsc_map_engine`` through the SISO step interface. At its start it runs
+``dv/map/map_vectors.py`` for the suite that ``+suite=`` names, with the build and ``SEED``. The script draws the
+streams, takes every expected result from the model's ``run_stream`` and also decodes every stream with
+``dv/map/map_reference.py``, a second implementation written from the Decoding algorithm, section Max-log-MAP engine.
+It fails when the two differ in any value, so a fault of the model shows as a failed vector generation and not as a
+design failure.
+
+Each case of a suite sets the mode, the table and the scale while the engine is idle and then plays a list of steps,
+idle clocks, flush clocks, kills, resets and drains. Every step carries a random 24-bit tag, idle clocks carry random
+inputs, and ``+idle=`` adds random idle clocks between the steps of a stream. The testbench checks the following at
+every clock edge:
+
+* every result matches the next one that the model gives for the stream (tag, ``hm``, ``hc1``, ``hc0``, ``ext_a`` and
+  ``ext_b``), in step order
+* the result of step ``s`` leaves 9 clocks after the stream's advance ``s + 128``, where the advances are the steps and
+  every clock after the step marked ``end``, so the last result comes 137 clocks after that step
+* ``busy`` is high from the clock after the first step until the last result and low in the clock after it, and it
+  falls within 4 clocks of a kill or a reset
+* no result arrives after a kill, a reset or the first step of a later stream, and no result is missing at a drain.
+
+A step marked ``first`` or a kill drops the results still owed by the stream before it, so a test counts the results
+it dropped and checks those that came earlier.
+
+===============  ===========================================================================================
+Test             Stimulus
+===============  ===========================================================================================
+``map_codes``    every named outer and inner code, the outer codes (1 + D + D^2, D + D^2) and
+                 (D + D^2, 1 + D + D^2), and two random tables of each size (``nu`` 1 to 4) per mode with the
+                 states renumbered and the rows shuffled, each with four streams of 40 to 259 steps (noisy
+                 codewords and random inputs, known and unknown start, terminated and open end)
+``map_bubbles``  outer streams of 60 to 299 steps with the idle clocks of the outer gearbox at rates 1/2, 2/3,
+                 3/4 and 4/5 (one before every step that keeps both bits), on seven codes of every size, with
+                 random bubbles added on two thirds of them
+``map_lengths``  outer streams of every length from 1 to 160 steps, each with a terminated and with an open
+                 end, so every last-window length from 1 to 32 and every stream shorter than four windows, known
+                 and unknown start alternating. Streams of 2 to 5 whole windows where the acquisition that
+                 starts at the terminated end decides an output, found by a search, and inner streams whose
+                 last step is flagged but whose end stays open
+``map_corner``   inputs of -1, 0 and +1 (zero LLRs) on every size in both modes, streams of erasures and two
+                 erased windows inside a stream, maximum-magnitude inputs that drive a stored metric to 248,
+                 outer streams where the unreachable-state flags at a known start, at a terminated end or at
+                 both decide an output, found by a search, and outer codes with a code bit that depends on the
+                 state only
+``map_kill``     kills in mid-stream, during the drain and while idle, a new first step during the drain at
+                 any depth of it and in mid-stream without an end, and flush clocks during the drain
+``map_reset``    a reset in mid-stream and during the drain, each followed by a stream that must decode
+===============  ===========================================================================================
+
+Every test runs on both builds, and the build and ``SEED`` seed the draw. The engine has no build parameter, so the
+two builds give two draws of the same suite. Every run starts from the random initial state of section Random initial
+state and resets the engine once before its first stream.
+
+The vector script refuses a suite that misses its purpose: a ties case without a zero LLR, a maximum-magnitude
+group whose stored metrics stay below 240, or a search that finds no stream where the flags or the acquisition's end
+rule decide an output. Each of three faulty expectations was checked to fail against the engine at
+``SEED=1`` on the small build: flags left out (``map_corner``), the hard decision 1 on a zero LLR (``map_codes``,
+``map_lengths`` and ``map_corner``), and the acquisition started from equal metrics when exactly 32 steps follow a
+window (``map_lengths``). The flags decide an output mostly where they empty one
+of the minima, and only at a scale of a few sixteenths does the extrinsic of that LLR stay below the clip, so those
+cases run at scales 1 to 4. No inner stream was found in which the flags change an output.
+
 Extrinsic monitor
 -----------------
 
@@ -85,8 +152,8 @@ Check                                    How it is made
 =======================================  ======================================================================================
 Every hard decision, extrinsic,          The extrinsic monitor compares every DECODE job of ``rsc_tb_top`` with the model.
 iteration count and status match the     ``rsc_dp_tb`` compares every extrinsic of every half, every decision, ``iters_used``,
-model                                    ``corrected_bits``, the status and the output words, and ``rsc_siso_tb`` compares
-                                         every engine output with the model's engine
+model                                    ``corrected_bits``, the status and the output words, and ``rsc_siso_tb`` and
+                                         ``rsc_map_tb`` compare every engine output with the model's engines
 Every posted job gets exactly one        The monitors of ``rsc_tb_top`` fail a descriptor fetched out of ring order or before
 completion, in order                     the previous completion write has its OKAY response, a completion written to any entry
                                          but the next or over an entry not yet reaped, and a completion whose ``sq_index`` is
@@ -108,10 +175,12 @@ value with the model.
 Corner case                              Tests
 =======================================  ======================================================================================
 zero-difference ties                     ``siso_corner`` (inputs of -1, 0 and +1 on every code size, so that most compares
-                                         are ties, each engine output against the model's engine)
+                                         are ties, each engine output against the model's engine), ``map_corner`` (the
+                                         same inputs into the max-log-MAP engine, where thousands of LLRs are 0)
 a segment made entirely of erasures      ``dp_erased_segment_large`` and ``dp_erased_segment_small`` (the channel values of
                                          exactly one segment set to 0), ``top_erasure_frame`` and ``dp_crc_fail`` (a whole
-                                         frame of erasures, which must fail its CRC)
+                                         frame of erasures, which must fail its CRC), ``map_corner`` (max-log-MAP
+                                         streams of erasures only, and two windows of erasures inside a stream)
 a marker straddling the ping-pong swap   ``rx_swap`` (a late consumer, and the test fails unless a marker waited inside the
                                          store for a free buffer)
 an abort during the final completion     ``top_abort_late`` (aborts of the completing job and of the next one, written as the

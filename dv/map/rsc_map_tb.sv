@@ -23,15 +23,15 @@ module rsc_map_tb
 
   typedef struct {
     byte op;
-    int count;
-    int stream;
-    bit first;
-    bit known;
-    bit last;
-    bit stream_end;
-    int a;
-    int b;
-    int tag;
+    int  count;
+    int  stream;
+    bit  first;
+    bit  known;
+    bit  last;
+    bit  stream_end;
+    int  a;
+    int  b;
+    int  tag;
   } line_t;
 
   typedef struct {
@@ -98,10 +98,14 @@ module rsc_map_tb
 
   // Drop what an earlier stream still owes
   function automatic void drop_pending(string reason);
+    if (pending.size() > 0) begin
+      $display("drop: case %s cycle %0d: %0d results of stream %0d dropped at %s", case_name, cycle,
+               pending.size(), pending[0].stream, reason);
+    end
     dropped += pending.size();
     pending.delete();
-    stream_open = 1'b0;
-    stream_ended = 1'b0;
+    stream_open   = 1'b0;
+    stream_ended  = 1'b0;
     busy_reported = 1'b0;
     advance_cycle.delete();
     drop_reason = reason;
@@ -118,8 +122,8 @@ module rsc_map_tb
       next_expected++;
     end
     stream_steps = pending.size();
-    stream_open = 1'b1;
-    first_cycle = int'(cycle);
+    stream_open  = 1'b1;
+    first_cycle  = int'(cycle);
     streams++;
   endfunction
 
@@ -128,11 +132,17 @@ module rsc_map_tb
     int step;
     step = stream_steps - pending.size() - 1;
     if (advance_cycle.size() <= step + DELAY_ADVANCES) begin
-      error($sformatf("stream %0d step %0d leaves before %0d advances", want.stream, step, DELAY_ADVANCES));
+      error($sformatf(
+            "stream %0d step %0d leaves before %0d advances", want.stream, step, DELAY_ADVANCES));
     end else if (int'(cycle) != advance_cycle[step+DELAY_ADVANCES] + PIPELINE_CLOCKS) begin
-      error($sformatf("stream %0d step %0d leaves %0d clocks after its %0dth advance, not %0d", want.stream,
-                      step, int'(cycle) - advance_cycle[step+DELAY_ADVANCES], DELAY_ADVANCES,
-                      PIPELINE_CLOCKS));
+      error($sformatf(
+            "stream %0d step %0d leaves %0d clocks after its %0dth advance, not %0d",
+            want.stream,
+            step,
+            int'(cycle) - advance_cycle[step+DELAY_ADVANCES],
+            DELAY_ADVANCES,
+            PIPELINE_CLOCKS
+            ));
     end
     got_tag = int'(siso.out_tag);
     if (got_tag != want.tag || int'(siso.out_hard_m) != want.hm || int'(siso.out_hard_c[1]) != want.hc1 ||
@@ -140,9 +150,21 @@ module rsc_map_tb
         int'(siso.out_ext_b) != want.ext_b) begin
       error($sformatf(
             "stream %0d step %0d: tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d, model tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d",
-            want.stream, step, got_tag, siso.out_hard_m, siso.out_hard_c[1],
-            siso.out_hard_c[0], siso.out_ext_a, siso.out_ext_b, want.tag, want.hm, want.hc1, want.hc0,
-            want.ext_a, want.ext_b));
+            want.stream,
+            step,
+            got_tag,
+            siso.out_hard_m,
+            siso.out_hard_c[1],
+            siso.out_hard_c[0],
+            siso.out_ext_a,
+            siso.out_ext_b,
+            want.tag,
+            want.hm,
+            want.hc1,
+            want.hc0,
+            want.ext_a,
+            want.ext_b
+            ));
     end
   endfunction
 
@@ -169,13 +191,16 @@ module rsc_map_tb
       // Busy covers every result still owed from the clock after the first step
       if (stream_open && pending.size() > 0 && !siso.busy && int'(cycle) > first_cycle && !busy_reported) begin
         busy_reported = 1'b1;
-        error($sformatf("busy low with %0d results of stream %0d owed", pending.size(),
-                        int'(drive_stream)));
+        error($sformatf(
+              "busy low with %0d results of stream %0d owed", pending.size(), int'(drive_stream)));
       end
       busy_tail = (pending.size() == 0 && siso.busy) ? busy_tail + 1 : 0;
       if (busy_tail == (stream_ended ? 2 : BUSY_TAIL + 1)) begin
-        error($sformatf("busy still high %0d clocks after %s", busy_tail - 1,
-                        stream_ended ? "the last result" : drop_reason));
+        error($sformatf(
+              "busy still high %0d clocks after %s",
+              busy_tail - 1,
+              stream_ended ? "the last result" : drop_reason
+              ));
       end
 
       if (siso.kill) begin
@@ -240,14 +265,21 @@ module rsc_map_tb
   // Wait for the stream's last result and for busy to fall, then look for strays
   task automatic drain();
     int clocks;
-    clocks = 0;
+
+    // Give the monitor the edge of the last step before looking at what is owed
+    drive_idle();
+    clocks = 1;
     while ((pending.size() > 0 || siso.busy) && clocks < DRAIN_LIMIT) begin
       drive_idle();
       clocks++;
     end
     if (pending.size() > 0) begin
-      error($sformatf("%0d of %0d results never arrived, next tag %06h", pending.size(), stream_steps,
-                      pending[0].tag));
+      error($sformatf(
+            "%0d of %0d results never arrived, next tag %06h",
+            pending.size(),
+            stream_steps,
+            pending[0].tag
+            ));
       drop_pending("a failed drain");
     end
     repeat (QUIET_CLOCKS) drive_idle();
@@ -272,8 +304,18 @@ module rsc_map_tb
       line.op = op[0];
       if (op == "S") begin
         int first, known, last, stream_end;
-        void'($fscanf(fd, "%d %d %d %d %d %d %d %d", line.stream, first, known, last, stream_end, line.a,
-                      line.b, line.tag));
+        void'($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d",
+            line.stream,
+            first,
+            known,
+            last,
+            stream_end,
+            line.a,
+            line.b,
+            line.tag
+        ));
         line.first = first != 0;
         line.known = known != 0;
         line.last = last != 0;
@@ -292,8 +334,17 @@ module rsc_map_tb
     next_expected = 0;
     fd = open_vectors({dir, "/expected.txt"}, count);
     for (int i = 0; i < count; i++) begin
-      if ($fscanf(fd, "%d %d %d %d %d %d %d", result.stream, result.tag, result.hm, result.hc1, result.hc0,
-                  result.ext_a, result.ext_b) != 7) begin
+      if ($fscanf(
+              fd,
+              "%d %d %d %d %d %d %d",
+              result.stream,
+              result.tag,
+              result.hm,
+              result.hc1,
+              result.hc0,
+              result.ext_a,
+              result.ext_b
+          ) != 7) begin
         $display("FAIL: %s/expected.txt ends at line %0d", dir, i);
         $finish;
       end
@@ -383,13 +434,15 @@ module rsc_map_tb
       siso.trellis <= trellis;
       drive_idle();
       run_case({out_dir, "/", case_name});
-      $display("progress: case %0d of %0d %s (%s code %s nu %0d scale %0d), %0d results checked, %0d errors",
-               number + 1, cases, case_name, mode, code, trellis.nu, scale, checked, errors);
+      $display(
+          "progress: case %0d of %0d %s (%s code %s nu %0d scale %0d), %0d results checked, %0d errors",
+          number + 1, cases, case_name, mode, code, trellis.nu, scale, checked, errors);
     end
     $fclose(fd);
 
-    $display("rsc_map_tb: %0d streams, %0d results checked, %0d dropped by a kill, reset or new stream",
-             streams, checked, dropped);
+    $display(
+        "rsc_map_tb: %0d streams, %0d results checked, %0d dropped by a kill, reset or new stream",
+        streams, checked, dropped);
     $display("rsc_map_tb: last result %0d to %0d clocks after the end step", drain_min, drain_max);
     if (checked == 0) begin
       error("no result checked");
