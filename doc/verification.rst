@@ -95,17 +95,17 @@ Test             Stimulus
                  codewords and random inputs, known and unknown start, terminated and open end)
 ``map_bubbles``  outer streams of 60 to 299 steps with the idle clocks of the outer gearbox at rates 1/2, 2/3,
                  3/4 and 4/5 (one before every step that keeps both bits), on seven codes of every size, with
-                 random bubbles added on two thirds of them
+                 random bubbles added on four of them
 ``map_lengths``  outer streams of every length from 1 to 160 steps, each with a terminated and with an open
                  end, so every last-window length from 1 to 32 and every stream shorter than four windows, known
                  and unknown start alternating. Streams of 2 to 5 whole windows where the acquisition that
                  starts at the terminated end decides an output, found by a search, and inner streams whose
                  last step is flagged but whose end stays open
 ``map_corner``   inputs of -1, 0 and +1 (zero LLRs) on every size in both modes, streams of erasures and two
-                 erased windows inside a stream, maximum-magnitude inputs that drive a stored metric to 248,
-                 outer streams where the unreachable-state flags at a known start, at a terminated end or at
-                 both decide an output, found by a search, and outer codes with a code bit that depends on the
-                 state only
+                 erased windows inside a stream, maximum-magnitude inputs that drive a stored metric to at
+                 least 240, outer streams where the unreachable-state flags at a known start, at a terminated
+                 end or at both decide an output, found by a search, and outer codes with a code bit that
+                 depends on the state only
 ``map_kill``     kills in mid-stream, during the drain and while idle, a new first step during the drain at
                  any depth of it and in mid-stream without an end, and flush clocks during the drain
 ``map_reset``    a reset in mid-stream and during the drain, each followed by a stream that must decode
@@ -117,12 +117,12 @@ state and resets the engine once before its first stream.
 
 The vector script refuses a suite that misses its purpose: a ties case without a zero LLR, a maximum-magnitude
 group whose stored metrics stay below 240, or a search that finds no stream where the flags or the acquisition's end
-rule decide an output. Each of three faulty expectations was checked to fail against the engine at
-``SEED=1`` on the small build: flags left out (``map_corner``), the hard decision 1 on a zero LLR (``map_codes``,
-``map_lengths`` and ``map_corner``), and the acquisition started from equal metrics when exactly 32 steps follow a
-window (``map_lengths``). The flags decide an output mostly where they empty one
-of the minima, and only at a scale of a few sixteenths does the extrinsic of that LLR stay below the clip, so those
-cases run at scales 1 to 4. No inner stream was found in which the flags change an output.
+rule decide an output. Three faulty expectations were each checked to fail against the engine at ``SEED=1`` on the
+small build: the flags left out (``map_corner``), the hard decision 1 on a zero LLR (``map_codes``, ``map_lengths``
+and ``map_corner``), and the acquisition started from equal metrics when exactly 32 steps follow a window
+(``map_lengths``). The flags decide an output mostly where they empty one of the minima, and only at a scale of a few
+sixteenths does the extrinsic of that LLR stay below the clip, so those cases run at scales 1 to 4. No inner stream
+was found in which the flags change an output (Known issues, section Testbench strength).
 
 Extrinsic monitor
 -----------------
