@@ -38,6 +38,8 @@ module rsc_map_engine_chk
   localparam int unsigned PASSES = 4;
   localparam int unsigned BACKWARD_LAG = 3;
   localparam int unsigned STREAM_MAX = 1 << MAP_COUNT_W;
+  localparam int unsigned LAG = 4 * MAP_WINDOW;
+  localparam int unsigned PIPELINE = 9;
 
   typedef logic [MAP_COUNT_W-1:0] count_t;
   typedef logic [MAP_REACH_W-1:0] reach_t;
@@ -104,6 +106,35 @@ module rsc_map_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     busy == (stream_open && (!stream_ended || delivered < length)))
   else $error("busy %0d with %0d of %0d steps delivered", busy, delivered, length);
+
+  // Check that each result leaves 4L advances and the fixed pipeline after its step
+  count_t advances;
+  logic advance;
+  logic [PIPELINE-1:0] due;
+
+  assign advance = !kill && ((in_valid && in_first) || (stream_open && (stream_ended || in_valid)));
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      advances <= (in_valid && in_first) ? count_t'(1) : advances + count_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop) begin
+      due <= '0;
+    end else begin
+      due <= {
+        due[PIPELINE-2:0],
+        advance && !(in_valid && in_first) &&
+          advances >= count_t'(LAG) && advances - count_t'(LAG) < length
+      };
+    end
+  end
+
+  a_result_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == due[PIPELINE-1])
+  else $error("result %0d where %0d was due", out_valid, due[PIPELINE-1]);
 
   // Check one access per window bank per clock, each in the role of its pass
   logic [PASSES-1:0] pass_access;
