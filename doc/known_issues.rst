@@ -115,10 +115,10 @@ are caught after the testbenches were extended, and the three below survive.
        count lands after two pops, so the slack is never used. Argued, not proved.
    * - The max-log-MAP unit tests show the unreachable-state flags deciding an output only in outer streams, at
        scales of 1 to 4 sixteenths (``map_corner``).
-     - A flag changes an output mostly where it empties one of the minima, and at larger scales the extrinsic of that
+     - A flag changes an output only where it empties one of the minima, and at larger scales the extrinsic of that
        LLR is clipped with or without the flag. No inner stream was found in which a flag changes an output, because
-       the two edges that leave any state differ in both bits that an inner table can vary, so no minimum is empty. A fault of the flags in
-       inner mode is therefore not caught by the unit tests.
+       the two edges that leave any state differ in both bits that an inner table can vary, so no minimum is empty. A
+       fault of the flags in inner mode is therefore not caught by the unit tests.
    * - Two ``flip_bit`` calls into one SRAM macro model in the same time step flip only the second bit.
      - The model passes every flip through one event and one set of variables. A test that flips two bits of one
        macro lets one time step pass between the calls.
