@@ -122,14 +122,17 @@ Every test runs on both builds, and the build and ``SEED`` seed the draw. The en
 two builds give two draws of the same suite. Every run starts from the random initial state of section Random initial
 state and resets the engine once before its first stream.
 
-The vector script refuses a suite that misses its purpose: a ties case without a zero LLR, a maximum-magnitude
-group whose stored metrics stay below 240, or a search that finds no stream where the flags or the acquisition's end
-rule decide an output. Three faulty expectations were each checked to fail against the engine at ``SEED=1`` on the
-small build: the flags left out (``map_corner``), the hard decision 1 on a zero LLR (``map_codes``, ``map_lengths``
-and ``map_corner``), and the acquisition started from equal metrics when exactly 32 steps follow a window
-(``map_lengths``). The flags decide an output mostly where they empty one of the minima, and only at a scale of a few
-sixteenths does the extrinsic of that LLR stay below the clip, so those cases run at scales 1 to 4. No inner stream
-was found in which the flags change an output (Known issues, section Testbench strength).
+The vector script refuses a suite that misses its purpose: a ties case without a zero LLR, a maximum-magnitude group
+whose stored metrics stay below 240, or a search that finds no stream where the flags or the acquisition's end rule
+decide an output. Three faulty expectations were each checked to fail against the engine at ``SEED=1`` on the small
+build: the flags left out (``map_corner``), the hard decision 1 on a zero LLR (``map_codes``, ``map_lengths`` and
+``map_corner``), and the acquisition started from equal metrics when exactly 32 steps follow a window (``map_lengths``).
+Four faults placed in a wrapper around a copy of the engine fail as well, at ``SEED=1`` on the small build: a kill that
+never reaches the engine (``map_kill``), ``busy`` held one clock longer, ``busy`` dropped in the clock of each result,
+and every output delayed by one clock (``map_reset``). The flags decide an output mostly where they empty one of the
+minima, and only at a scale of a few sixteenths does the extrinsic of that LLR stay below the clip, so those cases run
+at scales 1 to 4. No inner stream was found in which the flags change an output (Known issues, section Testbench
+strength).
 
 Extrinsic monitor
 -----------------
