@@ -482,10 +482,25 @@ def suite_reset(suite):
         case.drain()
 
 
+def suite_long(suite):
+    rng = suite.rng
+    for number, (rate, (period, mask)) in enumerate(qpp.RATES.items()):
+        for mode in ("outer", "inner"):
+            nu = 1 + (2 * number + (mode == "inner")) % 4
+            trellis = random_outer(nu, rng) if mode == "outer" else random_inner(nu, rng)
+            case = suite.case("%s_long_%d_nu%d" % (mode, number, nu), mode, "random_%s" % mode, trellis)
+            steps = int(rng.integers(3000, 4300))
+            a, b = case.inputs("codeword", steps)
+            bubbles = gearbox_bubbles(period, mask, steps, 0) if mode == "outer" else None
+            case.stream(a, b, number % 2, mode == "outer" or number < 2, bubbles)
+            case.drain()
+
+
 SUITES = {
     "codes": suite_codes,
     "bubbles": suite_bubbles,
     "lengths": suite_lengths,
+    "long": suite_long,
     "corner": suite_corner,
     "kill": suite_kill,
     "reset": suite_reset,
