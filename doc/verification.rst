@@ -108,8 +108,8 @@ Test             Stimulus
                  and unknown start alternating. Streams of 2 to 5 whole windows where the acquisition that
                  starts at the terminated end decides an output, found by a search, and inner streams whose
                  last step is flagged but whose end stays open
-``map_long``     one stream of 3,000 to 4,299 steps per rate and mode, as long as the small build's longest
-                 segment windows, the outer ones with the gearbox idle clocks of the rate
+``map_long``     per rate, an outer stream of 3,000 to 4,299 steps with the gearbox idle clocks of the rate and
+                 an inner stream of 6,000 to 8,299 steps, as long as the small build's windows at K = 8,192
 ``map_corner``   inputs of -1, 0 and +1 (zero LLRs) on every size in both modes, streams of erasures and two
                  erased windows inside a stream, maximum-magnitude inputs that drive a stored metric to at
                  least 240, outer streams where the unreachable-state flags at a known start, at a terminated

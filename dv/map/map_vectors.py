@@ -489,7 +489,7 @@ def suite_long(suite):
             nu = 1 + (2 * number + (mode == "inner")) % 4
             trellis = random_outer(nu, rng) if mode == "outer" else random_inner(nu, rng)
             case = suite.case("%s_long_%d_nu%d" % (mode, number, nu), mode, "random_%s" % mode, trellis)
-            steps = int(rng.integers(3000, 4300))
+            steps = int(rng.integers(3000, 4300)) if mode == "outer" else int(rng.integers(6000, 8300))
             a, b = case.inputs("codeword", steps)
             bubbles = gearbox_bubbles(period, mask, steps, 0) if mode == "outer" else None
             case.stream(a, b, number % 2, mode == "outer" or number < 2, bubbles)
