@@ -241,6 +241,7 @@ module rsc_axi_mgr
   logic                     wr_slot_free;
   logic                     aw_load;
   logic                     b_accept;
+  logic                     b_okay_accept;
 
   // Completion writes go first, they only follow the last data write of a job
   assign wr_slot_free     = !m_axi_awvalid && (wr_outstanding < OUTSTANDING_W'(MAX_OUTSTANDING));
@@ -392,12 +393,18 @@ module rsc_axi_mgr
     end
   end
 
-  // Route the response by ID
+  // Pass an OKAY handshake on in its own cycle, because IRQ_STATUS.CPL must not wait for the
+  // response register
+  assign b_okay_accept = b_accept && (m_axi_bresp == AXI_RESP_OKAY);
+  assign cpl_wr.rsp_okay_handshake = b_okay_accept && (m_axi_bid == ID_CPL_WR);
+  assign dma_wr.rsp_okay_handshake = b_okay_accept && (m_axi_bid == ID_DMA_WR);
+
+  // Route the registered response by ID
   assign cpl_wr.rsp_valid = b_valid_q && (b_id_q == ID_CPL_WR);
-  assign cpl_wr.rsp_err   = (b_resp_q != AXI_RESP_OKAY);
-  assign cpl_wr.rsp_resp  = b_resp_q;
+  assign cpl_wr.rsp_err = (b_resp_q != AXI_RESP_OKAY);
+  assign cpl_wr.rsp_resp = b_resp_q;
   assign dma_wr.rsp_valid = b_valid_q && (b_id_q == ID_DMA_WR);
-  assign dma_wr.rsp_err   = (b_resp_q != AXI_RESP_OKAY);
-  assign dma_wr.rsp_resp  = b_resp_q;
+  assign dma_wr.rsp_err = (b_resp_q != AXI_RESP_OKAY);
+  assign dma_wr.rsp_resp = b_resp_q;
 
 endmodule

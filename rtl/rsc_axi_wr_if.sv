@@ -22,6 +22,9 @@ interface rsc_axi_wr_if
   logic rsp_err;
   axi_resp_e rsp_resp;
 
+  // OKAY response in its handshake cycle, the clock before rsp_valid
+  logic rsp_okay_handshake;
+
   modport client(
       output req_valid,
       input req_ready,
@@ -34,7 +37,8 @@ interface rsc_axi_wr_if
       output data_last,
       input rsp_valid,
       input rsp_err,
-      input rsp_resp
+      input rsp_resp,
+      input rsp_okay_handshake
   );
 
   modport mgr(
@@ -49,7 +53,8 @@ interface rsc_axi_wr_if
       input data_last,
       output rsp_valid,
       output rsp_err,
-      output rsp_resp
+      output rsp_resp,
+      output rsp_okay_handshake
   );
 
 endinterface

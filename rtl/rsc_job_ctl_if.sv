@@ -26,6 +26,9 @@ interface rsc_job_ctl_if
   status_e cpl_status;
   logic [ITER_W-1:0] cpl_iters;
 
+  // OKAY response of a completion write in its handshake cycle, the clock before cpl_event
+  logic cpl_okay_handshake;
+
   // Error log entry
   logic err_valid;
   logic [3:0] err_source;
@@ -50,6 +53,7 @@ interface rsc_job_ctl_if
       input cpl_event,
       input cpl_status,
       input cpl_iters,
+      input cpl_okay_handshake,
       input err_valid,
       input err_source,
       input err_code,
@@ -74,6 +78,7 @@ interface rsc_job_ctl_if
       output cpl_event,
       output cpl_status,
       output cpl_iters,
+      output cpl_okay_handshake,
       output err_valid,
       output err_source,
       output err_code,

@@ -589,6 +589,7 @@ module rsc_job_engine
   assign ctl.cpl_event = (state == ST_CPL_RESP) && cpl_wr.rsp_valid && !cpl_wr.rsp_err;
   assign ctl.cpl_status = status_e'(cpl_entry.status);
   assign ctl.cpl_iters = cpl_entry.iters_used;
+  assign ctl.cpl_okay_handshake = (state == ST_CPL_RESP) && cpl_wr.rsp_okay_handshake;
   assign ctl.err_valid = err_valid_q;
   assign ctl.err_source = err_source_q;
   assign ctl.err_code = err_code_q;

@@ -519,7 +519,7 @@ module rsc_regfile
   // Collect the interrupt events
   always_comb begin
     irq_events = '0;
-    irq_events[IRQ_CPL] = job.cpl_event;
+    irq_events[IRQ_CPL] = job.cpl_okay_handshake;
     irq_events[IRQ_ERR] = job.err_valid;
     irq_events[IRQ_HALT] = job.halted && !halted_q;
     irq_events[IRQ_SYNC_LOSS] = rx.ev_loss;

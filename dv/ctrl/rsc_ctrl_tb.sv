@@ -118,6 +118,7 @@ module rsc_ctrl_tb #(
   assign unused_wr.rsp_valid  = 1'b0;
   assign unused_wr.rsp_err    = 1'b0;
   assign unused_wr.rsp_resp   = AXI_RESP_OKAY;
+  assign unused_wr.rsp_okay_handshake = 1'b0;
 
   // Clock, cycle count and watchdog
   initial clk = 1'b0;

@@ -12,6 +12,7 @@ module rsc_job_engine_chk
     input logic [          15:0] cq_tail,
     input logic                  halted,
     input logic                  cpl_event,
+    input logic                  cpl_okay_handshake,
     input logic                  rec_valid,
     input logic                  rec_pop,
     input logic                  desc_req_valid,
@@ -101,6 +102,12 @@ module rsc_job_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) cpl_req_valid |-> !halted)
   else $error("%m: completion write while halted");
 
+  // The interrupt's copy of a completion leads the completion event by exactly one clock
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_okay_handshake |=> cpl_event)
+  else $error("%m: OKAY handshake of a completion write without a completion event");
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_event |-> $past(cpl_okay_handshake))
+  else $error("%m: completion event without the OKAY handshake one clock before");
+
   // Client handshakes hold until taken
   assert property (@(posedge clk) disable iff (!rst_n) desc_req_valid && !desc_req_ready |=>
       desc_req_valid && $stable(
@@ -123,32 +130,33 @@ module rsc_job_engine_chk
 endmodule
 
 bind rsc_job_engine rsc_job_engine_chk u_rsc_job_engine_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .job_active    (cfg.job_active),
-    .cq_log2_size  (ctl.cq_log2_size),
-    .cq_head       (ctl.cq_head),
-    .cq_tail       (ctl.cq_tail),
-    .halted        (ctl.halted),
-    .cpl_event     (ctl.cpl_event),
-    .rec_valid     (frames.rec_valid),
-    .rec_pop       (frames.rec_pop),
-    .desc_req_valid(desc_rd.req_valid),
-    .desc_req_ready(desc_rd.req_ready),
-    .desc_req_addr (desc_rd.req_addr),
-    .cpl_req_valid (cpl_wr.req_valid),
-    .cpl_req_ready (cpl_wr.req_ready),
-    .cpl_req_addr  (cpl_wr.req_addr),
-    .cpl_data_valid(cpl_wr.data_valid),
-    .cpl_data_ready(cpl_wr.data_ready),
-    .cpl_data      (cpl_wr.data),
-    .cpl_data_last (cpl_wr.data_last),
-    .dec_start     (dec.start),
-    .dec_stop      (dec.stop),
-    .dec_done      (dec.done),
-    .enc_start     (enc.start),
-    .enc_stop      (enc.stop),
-    .enc_done      (enc.done),
-    .crc_check     (crc_check),
-    .crc_done      (crc_done)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .job_active        (cfg.job_active),
+    .cq_log2_size      (ctl.cq_log2_size),
+    .cq_head           (ctl.cq_head),
+    .cq_tail           (ctl.cq_tail),
+    .halted            (ctl.halted),
+    .cpl_event         (ctl.cpl_event),
+    .cpl_okay_handshake(ctl.cpl_okay_handshake),
+    .rec_valid         (frames.rec_valid),
+    .rec_pop           (frames.rec_pop),
+    .desc_req_valid    (desc_rd.req_valid),
+    .desc_req_ready    (desc_rd.req_ready),
+    .desc_req_addr     (desc_rd.req_addr),
+    .cpl_req_valid     (cpl_wr.req_valid),
+    .cpl_req_ready     (cpl_wr.req_ready),
+    .cpl_req_addr      (cpl_wr.req_addr),
+    .cpl_data_valid    (cpl_wr.data_valid),
+    .cpl_data_ready    (cpl_wr.data_ready),
+    .cpl_data          (cpl_wr.data),
+    .cpl_data_last     (cpl_wr.data_last),
+    .dec_start         (dec.start),
+    .dec_stop          (dec.stop),
+    .dec_done          (dec.done),
+    .enc_start         (enc.start),
+    .enc_stop          (enc.stop),
+    .enc_done          (enc.done),
+    .crc_check         (crc_check),
+    .crc_done          (crc_done)
 );

@@ -274,6 +274,9 @@ module rsc_dp_tb;
     end
   end
 
+  // Hold the early OKAY low, the decoder waits for the registered response alone
+  assign dma.rsp_okay_handshake = 1'b0;
+
   always_ff @(posedge clk) begin
     dma.rsp_valid <= 1'b0;
     dma.rsp_err   <= 1'b0;

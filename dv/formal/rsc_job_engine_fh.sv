@@ -38,6 +38,7 @@ module rsc_job_engine_fh
     input logic                    write_beat,
     input logic                    write_go,
     input axi_resp_e               write_resp,
+    input logic                    write_okay_handshake,
 
     // Frames and units
     input logic             frame_go,
@@ -210,6 +211,19 @@ module rsc_job_engine_fh
         response_due <= 1'b0;
       end
     end
+  end
+
+  // Announce an OKAY response one clock ahead of it, as the AXI manager does
+  logic write_okay_handshake_q;
+
+  assign cpl_wr.rsp_okay_handshake = write_okay_handshake;
+
+  always_ff @(posedge clk) begin
+    write_okay_handshake_q <= rst_n && write_okay_handshake;
+  end
+
+  always_comb begin
+    if (rst_n) assume (write_okay_handshake_q == (cpl_wr.rsp_valid && !cpl_wr.rsp_err));
   end
 
   // Present a frame record within LATENCY cycles of the last one leaving

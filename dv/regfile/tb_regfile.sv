@@ -281,6 +281,7 @@ module tb_regfile #(
     job_if.cq_tail = '0;
     job_if.halted = 1'b0;
     job_if.cpl_event = 1'b0;
+    job_if.cpl_okay_handshake = 1'b0;
     job_if.cpl_status = ST_OK;
     job_if.cpl_iters = '0;
     job_if.err_valid = 1'b0;
@@ -1169,7 +1170,7 @@ module tb_regfile #(
   task automatic pulse_source(irq_source_e source);
     @(negedge clk);
     case (source)
-      IRQ_CPL: job_if.cpl_event = 1'b1;
+      IRQ_CPL: job_if.cpl_okay_handshake = 1'b1;
       IRQ_ERR: begin
         job_if.err_valid  = 1'b1;
         job_if.err_source = ERR_SRC_BUS;
@@ -1182,7 +1183,7 @@ module tb_regfile #(
       end
     endcase
     @(negedge clk);
-    job_if.cpl_event = 1'b0;
+    job_if.cpl_okay_handshake = 1'b0;
     job_if.err_valid = 1'b0;
     rx_if.ev_loss = 1'b0;
     job_if.err_source = '0;
@@ -1600,9 +1601,15 @@ module tb_regfile #(
         wait_negedge(edge_number, "frame event");
         hold_rx_event(0);
       end
-      MEET_ITERATIONS, MEET_IRQ: begin
+      MEET_ITERATIONS: begin
         wait_negedge(edge_number, "completion event");
         hold_completion(ST_OK, 5);
+      end
+      MEET_IRQ: begin
+        wait_negedge(edge_number, "completion response");
+        job_if.cpl_okay_handshake = 1'b1;
+        @(negedge clk);
+        job_if.cpl_okay_handshake = 1'b0;
       end
       MEET_ERR_LEVEL: error_entry_at(2, edge_number);
       MEET_ERR_FULL: error_entry_at(5, edge_number);

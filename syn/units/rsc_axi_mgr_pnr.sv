@@ -43,6 +43,7 @@ module rsc_axi_mgr_pnr
     output logic                       cpl_wr_rsp_valid,
     output logic                       cpl_wr_rsp_err,
     output axi_resp_e                  cpl_wr_rsp_resp,
+    output logic                       cpl_wr_rsp_okay_handshake,
 
     // Decoder output writes
     input  logic                       dma_wr_req_valid,
@@ -57,6 +58,7 @@ module rsc_axi_mgr_pnr
     output logic                       dma_wr_rsp_valid,
     output logic                       dma_wr_rsp_err,
     output axi_resp_e                  dma_wr_rsp_resp,
+    output logic                       dma_wr_rsp_okay_handshake,
 
     output logic [  AXI_ID_W-1:0] m_axi_awid,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -137,6 +139,7 @@ module rsc_axi_mgr_pnr
   assign cpl_wr_rsp_valid = cpl_wr.rsp_valid;
   assign cpl_wr_rsp_err = cpl_wr.rsp_err;
   assign cpl_wr_rsp_resp = cpl_wr.rsp_resp;
+  assign cpl_wr_rsp_okay_handshake = cpl_wr.rsp_okay_handshake;
 
   assign dma_wr.req_valid = dma_wr_req_valid;
   assign dma_wr_req_ready = dma_wr.req_ready;
@@ -150,6 +153,7 @@ module rsc_axi_mgr_pnr
   assign dma_wr_rsp_valid = dma_wr.rsp_valid;
   assign dma_wr_rsp_err = dma_wr.rsp_err;
   assign dma_wr_rsp_resp = dma_wr.rsp_resp;
+  assign dma_wr_rsp_okay_handshake = dma_wr.rsp_okay_handshake;
 
   rsc_axi_mgr u_axi_mgr (
       .clk          (clk),

@@ -37,6 +37,7 @@ module rsc_job_engine_pnr
     output logic                     ctl_cpl_event,
     output status_e                  ctl_cpl_status,
     output logic    [    ITER_W-1:0] ctl_cpl_iters,
+    output logic                     ctl_cpl_okay_handshake,
     output logic                     ctl_err_valid,
     output logic    [           3:0] ctl_err_source,
     output logic    [           7:0] ctl_err_code,
@@ -74,6 +75,7 @@ module rsc_job_engine_pnr
     input  logic                       cpl_wr_rsp_valid,
     input  logic                       cpl_wr_rsp_err,
     input  axi_resp_e                  cpl_wr_rsp_resp,
+    input  logic                       cpl_wr_rsp_okay_handshake,
 
     // Decoder job
     output logic                           dec_start,
@@ -152,6 +154,7 @@ module rsc_job_engine_pnr
   assign ctl_cpl_event = ctl.cpl_event;
   assign ctl_cpl_status = ctl.cpl_status;
   assign ctl_cpl_iters = ctl.cpl_iters;
+  assign ctl_cpl_okay_handshake = ctl.cpl_okay_handshake;
   assign ctl_err_valid = ctl.err_valid;
   assign ctl_err_source = ctl.err_source;
   assign ctl_err_code = ctl.err_code;
@@ -189,6 +192,7 @@ module rsc_job_engine_pnr
   assign cpl_wr.rsp_valid = cpl_wr_rsp_valid;
   assign cpl_wr.rsp_err = cpl_wr_rsp_err;
   assign cpl_wr.rsp_resp = cpl_wr_rsp_resp;
+  assign cpl_wr.rsp_okay_handshake = cpl_wr_rsp_okay_handshake;
 
   // Decoder job, the encoder's matrix is the same register
   assign job_crc_cols = dec.crc_cols;

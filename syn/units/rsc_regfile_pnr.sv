@@ -73,6 +73,7 @@ module rsc_regfile_pnr
     input  logic                     job_cpl_event,
     input  status_e                  job_cpl_status,
     input  logic    [    ITER_W-1:0] job_cpl_iters,
+    input  logic                     job_cpl_okay_handshake,
     input  logic                     job_err_valid,
     input  logic    [           3:0] job_err_source,
     input  logic    [           7:0] job_err_code,
@@ -134,6 +135,7 @@ module rsc_regfile_pnr
   assign job.cpl_event = job_cpl_event;
   assign job.cpl_status = job_cpl_status;
   assign job.cpl_iters = job_cpl_iters;
+  assign job.cpl_okay_handshake = job_cpl_okay_handshake;
   assign job.err_valid = job_err_valid;
   assign job.err_source = job_err_source;
   assign job.err_code = job_err_code;
