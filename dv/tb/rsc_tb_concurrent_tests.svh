@@ -379,6 +379,7 @@ endtask
 // Table commit while a decode iterates, frames of two codes from dv/tb/rsc_tb_table_vectors.py
 localparam longint unsigned TABLE_POLL_LIMIT = 1_000_000;
 localparam int unsigned TABLE_COMMIT_HALF = 2;
+localparam int unsigned TABLE_DESC_LATENCY = 200;
 
 typedef struct {
   int unsigned frame;
@@ -516,58 +517,53 @@ function automatic bit pending_cleared(int unsigned bit_index, string what, outp
   return 1'b1;
 endfunction
 
-// Read TABLE_STATUS until both commits have taken effect, and expect the queued job to decode its frame with the
-// code that was active at its descriptor request
+// Read TABLE_STATUS until both commits have taken effect and the queued job's code is known. The active tables
+// never change while a job is in flight, so a read between the job's descriptor request and the last beat of its
+// descriptor gives the tables the job runs on. The caller stretches the read latency to make room for that read.
 task automatic follow_commit(int unsigned queued, int unsigned frame, int unsigned old_code, output int table_code);
   logic [31:0] value;
   longint unsigned last_set[2];
   longint unsigned first_clear[2];
   longint unsigned start = cycle;
   longint unsigned request;
-  bit found[2];
   job_t job;
 
   table_code = -1;
   do begin
     reg_read(REG_TABLE_STATUS, value);
-    if (table_code < 0 && desc_request_edges.size() > queued && value[5:4] == 2'b11 &&
-        table_read_edges[table_read_edges.size()-1] >= desc_request_edges[queued]) begin
-      table_code = old_code;
+    if (table_code < 0 && desc_request_edges.size() > queued &&
+        table_read_edges[table_read_edges.size()-1] > desc_request_edges[queued]) begin
+      request = desc_request_edges[queued];
+      if (desc_last_edges.size() != 0 && desc_last_edges[desc_last_edges.size()-1] > request) begin
+        fail($sformatf("job frame %0d: its descriptor was read before TABLE_STATUS, raise the read latency", frame));
+        break;
+      end
+      case (value[5:4])
+        2'b11: table_code = old_code;
+        2'b00: table_code = 1 - int'(old_code);
+        default: begin
+          fail($sformatf("job frame %0d: TABLE_STATUS 0x%08h with one commit pending, no model result", frame, value));
+          break;
+        end
+      endcase
       job = jobs[queued];
-      expect_code(job, frame, old_code);
+      expect_code(job, frame, table_code);
       jobs[queued] = job;
-      note($sformatf("job frame %0d fetched in cycle %0d with both commits pending, code %s expected", frame,
-                     desc_request_edges[queued], code_name(old_code)));
+      note($sformatf("job frame %0d requested in cycle %0d, TABLE_STATUS 0x%08h in its descriptor read, code %s", frame,
+                     request, value, code_name(table_code)));
     end
     if (cycle - start > TABLE_POLL_LIMIT) begin
       fail($sformatf("TABLE_STATUS 0x%08h still pending %0d cycles after the commit", value, TABLE_POLL_LIMIT));
       break;
     end
-  end while (value[5:4] != 2'b00);
+  end while (value[5:4] != 2'b00 || table_code < 0);
 
   foreach (table_read_values[i])
     if (table_read_values[i][1:0] != 2'b11)
       fail($sformatf("TABLE_STATUS 0x%08h at the read of cycle %0d, both tables should stay valid",
                      table_read_values[i], table_read_edges[i]));
-  found[0] = pending_cleared(TABLE_ST_OUTER_PENDING, "OUTER_PENDING", last_set[0], first_clear[0]);
-  found[1] = pending_cleared(TABLE_ST_INNER_PENDING, "INNER_PENDING", last_set[1], first_clear[1]);
-
-  // A job requested after both bits cleared runs on the new code
-  if (table_code < 0) begin
-    wait_fetch(queued);
-    request = desc_request_edges[queued];
-    if (found[0] && found[1] && first_clear[0] < request && first_clear[1] < request) begin
-      table_code = 1 - int'(old_code);
-      job = jobs[queued];
-      expect_code(job, frame, 1 - old_code);
-      jobs[queued] = job;
-      note($sformatf("job frame %0d fetched in cycle %0d after both commits took effect, code %s expected", frame,
-                     request, code_name(1 - old_code)));
-    end else begin
-      note($sformatf("job frame %0d fetched in cycle %0d, which the reads do not place against the commits", frame,
-                     request));
-    end
-  end
+  void'(pending_cleared(TABLE_ST_OUTER_PENDING, "OUTER_PENDING", last_set[0], first_clear[0]));
+  void'(pending_cleared(TABLE_ST_INNER_PENDING, "INNER_PENDING", last_set[1], first_clear[1]));
 endtask
 
 // Write the tables of one code, then commit both
@@ -585,6 +581,7 @@ task automatic test_table_commit_decode();
   logic [10:0] outer_b[$];
   logic [10:0] inner_b[$];
   int unsigned first;
+  int unsigned latency;
   int table_code;
   job_t job;
 
@@ -623,10 +620,13 @@ task automatic test_table_commit_decode();
   reg_expect(REG_TABLE_STATUS, 32'h33, 32'h33, "TABLE_STATUS right after the commit");
   if (done_ptr > first) fail("the first job completed before the commit, the case is not reached");
 
-  note("job frame 1 of code A queued while the commit is pending");
+  note("job frame 1 queued while the commit is pending, with a slow descriptor read");
+  latency = mem.read_latency;
+  mem.read_latency = TABLE_DESC_LATENCY;
   job = table_decode_job(1);
   post(job);
   follow_commit(first + 1, 1, 0, table_code);
+  mem.read_latency = latency;
   foreach (table_read_values[i])
     if (table_read_edges[i] <= jobs[first].done_cycle && table_read_values[i][5:4] != 2'b11)
       fail($sformatf("TABLE_STATUS 0x%08h at the read of cycle %0d, while the first job is in flight",
@@ -644,9 +644,11 @@ task automatic test_table_commit_decode();
   note("code A committed with no job in flight, job frame 3 of code B fetched during the conversion");
   job = table_decode_job(3);
   post(job, 1'b0);
+  mem.read_latency = TABLE_DESC_LATENCY;
   commit_code(0, outer_rows, inner_rows);
   ring_tail();
   follow_commit(first + 3, 3, 1, table_code);
+  mem.read_latency = latency;
   if (table_code != 1) fail("job frame 3 was not fetched with the commits pending, the case is not reached");
   reap(1);
   reg_expect(REG_TABLE_STATUS, 32'h03, 32'h33, "TABLE_STATUS after the commit of code A");
