@@ -52,7 +52,8 @@ missing, cut or unreadable report. It lists the cells and area of each unit, the
 path group, the ten worst paths and the worst setup slack into each unit. The worst path into each unit is in
 ``unit_paths.rpt`` next to it.
 
-Both builds of this tree meet timing with no failing path (``make synth BUILD=large`` and ``make synth BUILD=small``).
+Both builds met timing with no failing path on an earlier tree, before the RTL changes named in Known issues
+(``make synth BUILD=large`` and ``make synth BUILD=small``).
 The large build has 6.487 ns of worst setup slack and the small build 5.136 ns. In both the closest paths run from the
 LLR store macros into the store's read registers, and the large build's decision memory read has 7.996 ns. The run times
 below were measured on a loaded 8-core machine.
@@ -88,7 +89,7 @@ below were measured on a loaded 8-core machine.
      - ``make synth BUILD=small``
 
 The table below gives the standard cells after mapping and before buffering, counted once per instance with everything
-below it. Both builds are from the RTL of this tree (``make synth BUILD=large`` and ``make synth BUILD=small``). Units
+below it. Both builds are from the same earlier tree (``make synth BUILD=large`` and ``make synth BUILD=small``). Units
 whose RTL did not change have differed by up to 1.6 % between runs on different trees, and the cause was not looked
 into.
 
@@ -600,7 +601,10 @@ packer, the job engine, the register file (one of its four slots) and the AXI ma
 0.866 ns (output packer, slow corner) and their worst hold slack 0.053 ns (hard decision traceback, fast corner). Where a
 unit's RTL changed after its layout only in comments or by changes proven equivalent with eqy, the layout was not
 repeated. The register file has one logic change since its layout: its receive path configuration takes the enable straight
-from the ``CTRL`` bit, in place of a registered copy one cycle later.
+from the ``CTRL`` bit, in place of a registered copy one cycle later. The AXI manager, the job engine and the register
+file were also not laid out again after ``IRQ_STATUS.CPL`` came to be set from the handshake of the completion write's
+response. That change adds a few gates in each unit on a path from the ``m_axi_bvalid``, ``m_axi_bid`` and ``m_axi_bresp``
+ports to the interrupt status register, and new ports between the units.
 
 Gate level
 ----------
@@ -665,10 +669,11 @@ CI time
 ``bash .ci/run`` runs ``make ci``, which starts lint, test on both builds with coverage, elab, formal and mutants side
 by side, and then coverage. The target is half an hour.
 
-The run of this tree took 27 min 51 s on 8 cores, with 155 minutes of user and 12 minutes of system CPU time, while
+The run of an earlier tree, before the interrupt timing change, took 27 min 51 s on 8 cores, with 155 minutes of user and 12 minutes of system CPU time, while
 unit layouts ran beside it. Its two top-level testbench compiles took 1,214 s (large build) and 1,177 s (small build).
 On 2 cores it is estimated at about 84 minutes from that CPU time, and this was not measured (see Known issues). It
-passed 139 tests of the large build and 132 of the small build, each with one known failure.
+passed 139 tests of the large build and 132 of the small build, each with one known failure, ``top_irq_mask``, which
+passes on this tree.
 
 Adding files and tests
 ----------------------

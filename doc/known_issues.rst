@@ -63,15 +63,6 @@ Registers and interrupt
 
    * - Issue
      - Reason and status
-   * - ``irq`` rises one cycle later after a completion write than the interrupt timing of the Interface
-       specification gives.
-     - With ``CPL`` enabled, ``irq`` is first high three clock edges after the handshake of the completion write's
-       OKAY response, where the specification gives two. The AXI manager registers every write response before the
-       job engine sees it, so ``IRQ_STATUS.CPL`` is set one cycle after the handshake. ``IRQ_STATUS`` writes and
-       ``IRQ_ENABLE`` writes change ``irq`` at the specified distance. Removing the response register would move every
-       response-driven step of the job engine by one cycle, and it was not done for this release. ``top_irq_mask``
-       fails on both builds and is listed in ``dv/tests/known_failures.list``.
-
    * - Some statements of the Interface specification have no check in any test.
      - A trace of the specification against the tests found no check that a ring size change moves no index, that
        reserved descriptor fields are ignored, of the largest ``K`` at rates 2/3, 3/4 and 4/5 in the legal block sizes
@@ -79,11 +70,23 @@ Registers and interrupt
        testbench checks it). ``STAT_OVERFLOWS`` and ``STAT_DESKEWS`` are checked only in the receive path and
        register file testbenches.
 
-   * - ``top_table_commit_decode`` does not always tell which table its queued job should use.
-     - The test reads ``TABLE_STATUS`` every third cycle. When the pending bits clear within the two cycles around the
-       queued job's descriptor request (seen on the large build with seed 2), the job is checked only for its status
-       and sync fields, and the extrinsic monitor checks its halves against the model run on the tables the job
-       received. Its completion and data are then not compared with the model's result for either code.
+Errors and recovery
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason and status
+   * - ``top_parity`` fails on the large build with seed 2 (``make test BUILD=large TEST=top_parity SEED=2``).
+     - In its ``E_o2i`` case the completion is written 329 cycles and the next descriptor fetched 333 cycles after the
+       flip, where the recovery bound of the Interface specification is 256 cycles. The flip comes at the start of an
+       inner half and the flipped word is first read about 51 steps later, so the completion follows the failing read
+       by roughly 270 cycles. This is an estimate from the log, and the read was not traced. The test fails the same
+       way on the tree before the interrupt timing change, and it passes with seed 1, the seed of ``make test``, so it
+       is not listed in ``dv/tests/known_failures.list``. The cause, a late recovery of the decoder or a test that
+       counts from too early, was not found.
 
 Testbench strength
 ------------------
@@ -134,8 +137,10 @@ Implementation and sign-off
        misses its budget (below).
    * - ``make synth`` and ``make gate`` were not repeated on this tree.
      - Their figures are from earlier trees. Since then the register file passes the ``CTRL`` receive enable straight
-       to the receive path, in place of a registered copy one cycle later, and the other RTL changes are comments and
-       changes proven equivalent with eqy.
+       to the receive path, in place of a registered copy one cycle later, and ``IRQ_STATUS.CPL`` is set from the
+       handshake of the completion write's response. That adds a path from the ``m_axi_b*`` input ports through the
+       AXI manager and the job engine into the interrupt status register, which is not timed, and the layouts of those
+       three units are from before it. The other RTL changes are comments and changes proven equivalent with eqy.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,

@@ -224,14 +224,17 @@ Test                            What it checks
                                 committed. ``TABLE_STATUS`` is then read every third cycle until both pending bits clear.
                                 The pending and valid bits must stay set while the job is in flight, and each pending bit
                                 must clear between two reads that enclose a cycle with no job in flight. The job must match
-                                the model's decode with code A. A second code A frame, queued while the commit is pending,
-                                must match the model's decode with code A if it was fetched with both bits still set, or
-                                with code B if both had cleared, and the log says which. A code B frame is then decoded
+                                the model's decode with code A. A second code A frame is queued while the commit is
+                                pending, with the memory's read latency raised to 200 cycles. Because the active tables
+                                cannot change while a job is in flight, the first ``TABLE_STATUS`` read that starts after
+                                the job's descriptor request and ends before the last beat of its descriptor gives the
+                                code of the job. It must match the model's decode with code A if both bits read set, or
+                                with code B if both read clear, and the log says which. A code B frame is then decoded
                                 with code B. Code A is committed again with no job in flight and ``SQ_TAIL`` is written
-                                right after, so that the next descriptor is requested while the commit is pending. That
-                                job must decode its code B frame with code B, and the job after it a code A frame with
-                                code A. Every result is the model's, and the vector script fails when the two codes
-                                decode a frame alike
+                                right after, with the same read latency, so that the next descriptor is requested while
+                                the commit is pending. That job must decode its code B frame with code B, and the job
+                                after it a code A frame with code A. Every result is the model's, on every seed, and the
+                                vector script fails when the two codes decode a frame alike
 ==============================  =========================================================================================
 
 Fault injection
