@@ -421,7 +421,7 @@ module rsc_decoder
 
     // Feed the engine from the running half
     assign siso.mode = mode;
-    assign siso.rule = cfg.rule;
+    assign siso.rule = rel_rule_e'(cfg.algorithm[0]);
     assign siso.scale = cfg.scale;
     assign siso.trellis = (mode == MODE_OUTER) ? job.trellis_outer : job.trellis_inner;
     assign siso.in_valid = (mode == MODE_OUTER) ? gear_valid : in_valid[t];

@@ -281,7 +281,7 @@ module rsc_encoder
     job.slot_cfg.qpp_f2,
     job.slot_cfg.crc_poly,
     job.slot_cfg.scale,
-    job.slot_cfg.rule,
+    job.slot_cfg.algorithm,
     ram_rvalid
   };
 

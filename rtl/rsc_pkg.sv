@@ -181,7 +181,7 @@ package rsc_pkg;
     crc_len_e crc_len;
     logic [CRC_MAX_W-1:0] crc_poly;
     logic [SCALE_W-1:0] scale;
-    rel_rule_e rule;
+    algorithm_e algorithm;
   } slot_cfg_t;
 
   // Frame record from the synchronizer
@@ -483,7 +483,8 @@ package rsc_pkg;
 
   // Slot fields
   localparam int unsigned PUNCT_MASK_LSB = 16;
-  localparam int unsigned OPTIONS_RULE = 8;
+  localparam int unsigned OPTIONS_ALGORITHM = 8;
+  localparam int unsigned ALGORITHM_W = 2;
   localparam int unsigned SLOT_ST_COMMITTED = 0;
   localparam int unsigned SLOT_ST_VALID = 1;
   localparam int unsigned SLOT_ST_S_DIVIDES_N = 2;

@@ -329,8 +329,8 @@ module rsc_regfile
       SEL_SLOT_CRC: read_value[1:0] = shadow_sel.crc_len;
       SEL_SLOT_POLY: read_value = shadow_sel.crc_poly;
       SEL_SLOT_OPTIONS: begin
-        read_value[SCALE_W-1:0]  = shadow_sel.scale;
-        read_value[OPTIONS_RULE] = shadow_sel.rule;
+        read_value[SCALE_W-1:0] = shadow_sel.scale;
+        read_value[OPTIONS_ALGORITHM+:ALGORITHM_W] = shadow_sel.algorithm;
       end
       SEL_SLOT_STATUS: begin
         read_value[SLOT_ST_COMMITTED] = slot_committed[sel_slot];
@@ -558,7 +558,7 @@ module rsc_regfile
       if (hit(SEL_SLOT_POLY)) slot_shadow[slot_q].crc_poly <= wdata;
       if (hit(SEL_SLOT_OPTIONS)) begin
         slot_shadow[slot_q].scale <= wdata[SCALE_W-1:0];
-        slot_shadow[slot_q].rule  <= rel_rule_e'(wdata[OPTIONS_RULE]);
+        slot_shadow[slot_q].algorithm <= algorithm_e'(wdata[OPTIONS_ALGORITHM+:ALGORITHM_W]);
       end
     end
   end
@@ -567,6 +567,7 @@ module rsc_regfile
   logic [SLOT_INDEX_W-1:0] next_slot;
   slot_cfg_t commit_cfg;
   logic [CRC_MAX_W-1:0] poly_mask;
+  logic frame_shape_changed;
 
   // Pick the lowest waiting slot and mask its polynomial
   always_comb begin
@@ -582,6 +583,11 @@ module rsc_regfile
       default: poly_mask = '0;
     endcase
   end
+
+  // Only K, the period and the mask shape a captured frame, so only they retire its generation
+  assign frame_shape_changed = (commit_cfg.k != slot_active[commit_slot].k) ||
+      (commit_cfg.punct_period != slot_active[commit_slot].punct_period) ||
+      (commit_cfg.punct_mask != slot_active[commit_slot].punct_mask);
 
   // Queue commit requests and copy each result into the active slot
   always_ff @(posedge clk) begin
@@ -606,7 +612,8 @@ module rsc_regfile
         slot_active[commit_slot] <= commit_cfg;
         slot_active[commit_slot].crc_poly <= commit_cfg.crc_poly & poly_mask;
         slot_derived[commit_slot] <= commit_result;
-        slot_derived[commit_slot].generation <= slot_derived[commit_slot].generation + 1'b1;
+        slot_derived[commit_slot].generation <= slot_derived[commit_slot].generation +
+            GEN_W'(frame_shape_changed);
         slot_committed[commit_slot] <= 1'b1;
       end
     end

@@ -111,15 +111,15 @@ module rsc_slot_commit
     pattern_ok_next = period_ok && high_mask_clear && (step_empty_next == '0)
         && (cfg.k >= K_W'(K_MIN)) && k_in_range && (cfg.k > K_W'(crc_len_bits))
         && (7'(5 * cfg.punct_period) <= 7'(4 * prefix_next[PUNCT_P_MAX]))
-        && (cfg.scale <= SCALE_W'(SCALE_ONE));
+        && (cfg.scale <= SCALE_W'(SCALE_ONE)) && (cfg.algorithm <= ALG_MAX_LOG_MAP);
   end
 
   assign kappa = prefix[PUNCT_P_MAX];
 
-  // The update rule and the polynomial pass through the commit untouched
-  logic unused_fields;
+  // The polynomial passes through the commit untouched
+  logic unused_poly;
 
-  assign unused_fields = ^{cfg.rule, cfg.crc_poly};
+  assign unused_poly = ^cfg.crc_poly;
 
   // Restoring divider shared by the step and kept-bit divisions
   logic [DIV_W-1:0] div_quotient;

@@ -176,7 +176,11 @@
 #define RSC_CRC_32                      3u
 #define RSC_SLOT_OPTIONS_SCALE_SHIFT    0
 #define RSC_SLOT_OPTIONS_SCALE_MASK     0x1Fu
-#define RSC_SLOT_OPTIONS_RULE           (1u << 8)
+#define RSC_SLOT_OPTIONS_ALGORITHM_SHIFT 8
+#define RSC_SLOT_OPTIONS_ALGORITHM_MASK 0x3u
+#define RSC_ALGORITHM_SOVA_HAGENAUER    0u
+#define RSC_ALGORITHM_SOVA_BATTAIL      1u
+#define RSC_ALGORITHM_MAX_LOG_MAP       2u
 #define RSC_SCALE_ONE                   16u
 #define RSC_SLOT_COMMIT_GO              (1u << 0)
 #define RSC_SLOT_ST_COMMITTED           (1u << 0)

@@ -117,7 +117,7 @@ module rsc_dp_tb;
     cfg.crc_len = crc_len_e'(value[3]);
     cfg.crc_poly = 32'(value[4]);
     cfg.scale = SCALE_W'(value[5]);
-    cfg.rule = rel_rule_e'(value[6]);
+    cfg.algorithm = algorithm_e'(value[6]);
     der.valid = 1'b1;
     der.s_divides_n = 1'b1;
     der.n = N_W'(value[7]);

@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from rsc_model import qpp, trellis  # noqa: E402
 
 CRC_CODES = {0: 0, 16: 16, 24: 24, 32: 32}
+MAX_ALGORITHM = 2
 
 
 def check_slots(path):
@@ -23,7 +24,7 @@ def check_slots(path):
         if not line.strip() or line.startswith("  "):
             continue
         fields = [int(x) for x in line.split()]
-        engines, k, period, mask, f1, f2, crc_len, poly, scale, valid, s_divides_n, n, usable = fields
+        engines, k, period, mask, f1, f2, crc_len, poly, scale, algorithm, valid, s_divides_n, n, usable = fields
         slot = qpp.Slot(k=k, period=period, mask=mask, f1=f1, f2=f2, crc_len=crc_len, crc_poly=poly,
                         scale=scale)
         cases += 1
@@ -34,8 +35,9 @@ def check_slots(path):
             problems.append("n %d, model %d" % (n, expected_n))
         if legal_range:
             model = qpp.derive(slot, engines)
-            if valid != model["valid"] or s_divides_n != model["s_divides_n"]:
-                problems.append("valid %d/%d s_divides_n %d/%d" % (valid, model["valid"], s_divides_n,
+            model_valid = int(model["valid"] and algorithm <= MAX_ALGORITHM)
+            if valid != model_valid or s_divides_n != model["s_divides_n"]:
+                problems.append("valid %d/%d s_divides_n %d/%d" % (valid, model_valid, s_divides_n,
                                                                    model["s_divides_n"]))
         if usable:
             values = [int(x) for x in lines[position].split()]

@@ -47,7 +47,13 @@ package rsc_regfile_ref_pkg;
     end
     if (5 * period > 4 * kappa) return 1'b0;
     if (int'(cfg.qpp_f1) >= n || int'(cfg.qpp_f2) >= n) return 1'b0;
-    return cfg.scale <= SCALE_W'(SCALE_ONE);
+    return cfg.scale <= SCALE_W'(SCALE_ONE) && cfg.algorithm <= ALG_MAX_LOG_MAP;
+  endfunction
+
+  // Only K, the period and the mask shape a captured frame, so only they retire its generation
+  function automatic bit frame_shape_changed(slot_cfg_t active, slot_cfg_t next);
+    return next.k != active.k || next.punct_period != active.punct_period ||
+        next.punct_mask != active.punct_mask;
   endfunction
 
   function automatic longint qpp(longint index, longint f1, longint f2, longint n);

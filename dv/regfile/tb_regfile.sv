@@ -247,7 +247,7 @@ module tb_regfile #(
       add_reg(base + SLOT_OFS_QPP_F2, ACC_RW, 32'h0, 32'h7FFF);
       add_reg(base + SLOT_OFS_CRC, ACC_RW, 32'h0, 32'h3);
       add_reg(base + SLOT_OFS_POLY, ACC_RW, 32'h0, 32'hFFFF_FFFF);
-      add_reg(base + SLOT_OFS_OPTIONS, ACC_RW, 32'h0, 32'h11F);
+      add_reg(base + SLOT_OFS_OPTIONS, ACC_RW, 32'h0, 32'h31F);
       add_reg(base + SLOT_OFS_COMMIT, ACC_WO, 32'h0, 32'h0);
       add_reg(base + SLOT_OFS_STATUS, ACC_RO, 32'h0, 32'h0);
     end
@@ -494,7 +494,7 @@ module tb_regfile #(
     apb_write(slot_addr(slot, SLOT_OFS_QPP_F2), 32'(cfg.qpp_f2));
     apb_write(slot_addr(slot, SLOT_OFS_CRC), 32'(cfg.crc_len));
     apb_write(slot_addr(slot, SLOT_OFS_POLY), cfg.crc_poly);
-    apb_write(slot_addr(slot, SLOT_OFS_OPTIONS), {23'h0, cfg.rule, 3'h0, cfg.scale});
+    apb_write(slot_addr(slot, SLOT_OFS_OPTIONS), {22'h0, cfg.algorithm, 3'h0, cfg.scale});
   endtask
 
   task automatic wait_slot(int slot, output int unsigned cycles);
@@ -548,7 +548,7 @@ module tb_regfile #(
       default: cfg.crc_poly = $urandom;
     endcase
     cfg.scale = SCALE_W'($urandom_range(16, 0));
-    cfg.rule  = rel_rule_e'($urandom_range(1, 0));
+    cfg.algorithm = algorithm_e'($urandom_range(2, 0));
     return cfg;
   endfunction
 
@@ -564,6 +564,13 @@ module tb_regfile #(
   endfunction
 
   logic [NUM_SLOTS-1:0][GEN_W-1:0] generation_seen;
+  slot_cfg_t [NUM_SLOTS-1:0] active_seen;
+
+  // Follow the generation that a commit of cfg gives the slot
+  function automatic void expect_commit(int slot, slot_cfg_t cfg);
+    if (frame_shape_changed(active_seen[slot], cfg)) generation_seen[slot] += 1'b1;
+    active_seen[slot] = cfg;
+  endfunction
 
   task automatic commit_and_check(int slot, slot_cfg_t cfg, string label);
     slot_derived_t expected;
@@ -586,7 +593,7 @@ module tb_regfile #(
 
     expected = derive(cfg, S);
     usable = expected.valid && expected.s_divides_n;
-    generation_seen[slot] = generation_seen[slot] + 1'b1;
+    expect_commit(slot, cfg);
     apb_read(slot_addr(slot, SLOT_OFS_STATUS), status);
     check(
         status == {1'b0, 15'(expected.n), generation_seen[slot], 4'b0, 1'b0, expected.s_divides_n,
@@ -637,10 +644,10 @@ module tb_regfile #(
     check(cfg_if.slot_committed, $sformatf("%s: committed flag", label));
 
     if (slot_log != 0) begin
-      $fdisplay(slot_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", S, cfg.k,
+      $fdisplay(slot_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", S, cfg.k,
                 cfg.punct_period, cfg.punct_mask, cfg.qpp_f1, cfg.qpp_f2, crc_length(cfg.crc_len),
-                cfg.crc_poly, cfg.scale, cfg_if.slot_der.valid, cfg_if.slot_der.s_divides_n,
-                cfg_if.slot_der.n, usable);
+                cfg.crc_poly, cfg.scale, cfg.algorithm, cfg_if.slot_der.valid,
+                cfg_if.slot_der.s_divides_n, cfg_if.slot_der.n, usable);
       if (usable) begin
         $fdisplay(slot_log, "  %0d %0d %0d %0d %0d %0d %0d %0d", actual.w, actual.enc_delta0,
                   actual.enc_dd, actual.qpp_off_pi, actual.qpp_off_delta, actual.qpp_off_dd,
@@ -654,6 +661,103 @@ module tb_regfile #(
     end
   endtask
 
+  // Compare the generation step of the last commit with the one the field class gives
+  logic [GEN_W-1:0] generation_read;
+
+  task automatic read_generation(int slot);
+    logic [31:0] status;
+    apb_read(slot_addr(slot, SLOT_OFS_STATUS), status);
+    generation_read = status[SLOT_ST_GENERATION+:GEN_W];
+  endtask
+
+  task automatic check_generation_step(int slot, bit advances, string label);
+    logic [GEN_W-1:0] previous;
+    previous = generation_read;
+    read_generation(slot);
+    check(generation_read == previous + GEN_W'(advances), $sformatf(
+          "%s: generation 0x%02h after 0x%02h", label, generation_read, previous));
+  endtask
+
+  // Change one field class at a time, where only K, the period and the mask start a new generation
+  task automatic test_generation(int slot);
+    slot_cfg_t base;
+    slot_cfg_t cfg;
+    string name;
+    bit advances;
+    int n;
+
+    base = finish_cfg(rate_cfg(2048, 1));
+    base.crc_len = CRC_16;
+    base.crc_poly = 32'h1021;
+    base.scale = 5'd12;
+    base.algorithm = ALG_SOVA_HAGENAUER;
+    n = kept_total(base);
+    commit_and_check(slot, base, "generation base copy");
+    read_generation(slot);
+
+    for (int field = 0; field < 11; field++) begin
+      cfg = base;
+      advances = 1'b0;
+      case (field)
+        0: begin
+          name = "K";
+          cfg.k = 2052;
+          advances = 1'b1;
+        end
+        1: begin
+          name = "PERIOD, to an illegal copy";
+          cfg.punct_period = 4'd3;
+          advances = 1'b1;
+        end
+        2: begin
+          name = "MASK";
+          cfg.punct_mask = 16'h0B;
+          advances = 1'b1;
+        end
+        3: begin
+          name = "F1";
+          cfg.qpp_f1 = N_W'((int'(base.qpp_f1) + 1) % n);
+        end
+        4: begin
+          name = "F2";
+          cfg.qpp_f2 = N_W'((int'(base.qpp_f2) + 1) % n);
+        end
+        5: begin
+          name = "LEN";
+          cfg.crc_len = CRC_32;
+        end
+        6: begin
+          name = "POLY";
+          cfg.crc_poly = 32'h8005;
+        end
+        7: begin
+          name = "SCALE";
+          cfg.scale = 5'd16;
+        end
+        8: begin
+          name = "ALGORITHM";
+          cfg.algorithm = ALG_MAX_LOG_MAP;
+        end
+        9: begin
+          name = "nothing";
+        end
+        default: begin
+          name = "every decode field";
+          cfg.qpp_f1 = N_W'((int'(base.qpp_f1) + 3) % n);
+          cfg.qpp_f2 = N_W'((int'(base.qpp_f2) + 5) % n);
+          cfg.crc_len = CRC_24;
+          cfg.crc_poly = 32'h0086_4CFB;
+          cfg.scale = 5'd0;
+          cfg.algorithm = ALG_SOVA_BATTAIL;
+        end
+      endcase
+      commit_and_check(slot, cfg, $sformatf("commit changing %s", name));
+      check_generation_step(slot, advances, $sformatf("commit changing %s", name));
+      commit_and_check(slot, base, $sformatf("return from %s", name));
+      check_generation_step(slot, advances, $sformatf("return from %s", name));
+    end
+  endtask
+
   task automatic test_slot();
     slot_cfg_t cfg;
     slot_cfg_t other;
@@ -663,6 +767,7 @@ module tb_regfile #(
     int rates_k_small[4] = '{8192, 8192, 8192, 8191};
 
     generation_seen = '0;
+    active_seen = '0;
 
     $display("slot: largest K per rate");
     for (int rate = 0; rate < 4; rate++) begin
@@ -728,6 +833,9 @@ module tb_regfile #(
     cfg = finish_cfg(rate_cfg(1024, 0));
     cfg.scale = 5'd17;
     commit_and_check(1, cfg, "scale 17");
+    cfg = finish_cfg(rate_cfg(1024, 0));
+    cfg.algorithm = algorithm_e'(2'd3);
+    commit_and_check(0, cfg, "algorithm 3");
     cfg = finish_cfg(rate_cfg(64, 0));
     cfg.crc_len = CRC_32;
     cfg.k = 32;
@@ -741,6 +849,9 @@ module tb_regfile #(
       commit_and_check(int'($urandom_range(NUM_SLOTS - 1, 0)), cfg, $sformatf("random %0d", i));
     end
 
+    $display("slot: generation by field");
+    test_generation(2);
+
     $display("slot: queued commits on two slots");
     cfg   = finish_cfg(rate_cfg(4096, 0));
     other = finish_cfg(rate_cfg(2048, 2));
@@ -753,8 +864,8 @@ module tb_regfile #(
     apb_write(slot_addr(2, SLOT_OFS_K), 32'd512);
     wait_slot(1, cycles);
     wait_slot(3, cycles);
-    generation_seen[1] = generation_seen[1] + 1'b1;
-    generation_seen[3] = generation_seen[3] + 1'b1;
+    expect_commit(1, other);
+    expect_commit(3, cfg);
     select_slot(3);
     check(cfg_if.slot_der.n == derive(cfg, S).n, "queued commit of slot 3 derives its own slot");
     check(cfg_if.slot_der.generation == generation_seen[3], "queued commit generation of slot 3");
@@ -1554,8 +1665,8 @@ module tb_regfile #(
   localparam int unsigned MEET_SEARCH = 8;
   localparam longint unsigned MEET_LEAD = 3;
 
-  // Track the slot commit and the outer table change seen on the configuration port
-  logic [GEN_W-1:0] watch_generation;
+  // Track the end of every slot commit and the outer table change seen on the configuration port
+  logic [NUM_SLOTS-1:0] watch_busy;
   int unsigned slot_ends;
   longint unsigned slot_end_edge;
   trellis_t watch_outer;
@@ -1563,9 +1674,9 @@ module tb_regfile #(
   longint unsigned outer_change_edge;
 
   always @(posedge clk) begin
-    watch_generation <= cfg_if.slot_der.generation;
+    watch_busy <= u_dut.slot_busy;
     watch_outer <= cfg_if.trellis_outer;
-    if (rst_n && cfg_if.slot_der.generation != watch_generation) begin
+    if (rst_n && (watch_busy & ~u_dut.slot_busy) != '0) begin
       slot_ends <= slot_ends + 1;
       slot_end_edge <= cycle - 1;
     end
@@ -1760,7 +1871,7 @@ module tb_regfile #(
 
   // Writes around the end of a slot commit, and a COMMIT write and a status read at the same edges
   task automatic meet_slot();
-    slot_cfg_t cfg;
+    slot_cfg_t cfg[2];
     logic [31:0] data;
     logic [31:0] status;
     logic [31:0] poly;
@@ -1769,32 +1880,41 @@ module tb_regfile #(
     bit busy;
     int unsigned ends;
     longint unsigned go_edge;
-    longint unsigned length;
+    longint unsigned length[2];
     longint unsigned setup_edge;
     int hits[3][2];
 
-    cfg = finish_cfg(rate_cfg(2048, 1));
-    write_slot(1, cfg);
+    // Alternate K, so that every trial's commit starts a new generation
+    cfg[0] = finish_cfg(rate_cfg(2048, 1));
+    cfg[1] = cfg[0];
+    cfg[1].k = 2052;
     select_slot(1);
-    ends = slot_ends;
-    go_edge = cycle + 2 * MEET_LEAD;
-    apb_at(1'b1, slot_addr(1, SLOT_OFS_COMMIT), 32'h1, go_edge, data, slverr);
-    while (slot_ends == ends) tick();
-    length = slot_end_edge - go_edge - 1;
-    $display("concurrent: slot commit ends %0d edges after its COMMIT write", length);
+    for (int shape = 1; shape >= 0; shape--) begin
+      write_slot(1, cfg[shape]);
+      ends = slot_ends;
+      go_edge = cycle + 2 * MEET_LEAD;
+      apb_at(1'b1, slot_addr(1, SLOT_OFS_COMMIT), 32'h1, go_edge, data, slverr);
+      while (slot_ends == ends) tick();
+      length[shape] = slot_end_edge - go_edge - 1;
+      $display("concurrent: slot commit of K %0d ends %0d edges after its COMMIT write", cfg[shape].k,
+               length[shape]);
+    end
     hits = '{default: 0};
 
     for (int trial = 0; trial < 12; trial++) begin
       int which;
       int offset;
+      int shape;
       which = trial / 4;
       offset = trial % 4 - 2;
+      shape = (trial + 1) % 2;
+      apb_write(slot_addr(1, SLOT_OFS_K), 32'(cfg[shape].k));
       apb_read(slot_addr(1, SLOT_OFS_STATUS), status);
       apb_read(slot_addr(1, SLOT_OFS_POLY), poly);
       ends = slot_ends;
       go_edge = cycle + 2 * MEET_LEAD;
       apb_at(1'b1, slot_addr(1, SLOT_OFS_COMMIT), 32'h1, go_edge, data, slverr);
-      setup_edge = go_edge + 1 + length + longint'(offset);
+      setup_edge = go_edge + 1 + length[shape] + longint'(offset);
       address = (which == 0) ? slot_addr(1, SLOT_OFS_POLY) : (which == 1) ?
           slot_addr(1, SLOT_OFS_STATUS) : slot_addr(1, SLOT_OFS_COMMIT);
       apb_at(which != 1, address, (which == 0) ? ~poly : 32'h1, setup_edge, data, slverr);
@@ -1822,9 +1942,9 @@ module tb_regfile #(
           if (!busy) while (slot_ends == ends + 1) tick();
           tick(2);
           apb_read(slot_addr(1, SLOT_OFS_STATUS), data);
-          check(data[15:8] == status[15:8] + (busy ? 8'd1 : 8'd2), $sformatf(
-                "generation 0x%02h after a COMMIT write at the commit end, 0x%02h before", data[15:8],
-                status[15:8]));
+          check(data[15:8] == status[15:8] + 8'd1, $sformatf(
+                "generation 0x%02h after a COMMIT write at the commit end and a commit of the same K, 0x%02h before",
+                data[15:8], status[15:8]));
         end
       endcase
     end

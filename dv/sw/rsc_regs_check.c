@@ -22,6 +22,9 @@ static_assert(RSC_STAT_CPL(RSC_ST_DESC_ERR) == 0x418u, "DESC_ERR counter");
 /* Field builders */
 static_assert(RSC_PUNCT_R4_5 == 0x00570004u, "rate 4/5 puncture pattern");
 static_assert(RSC_EDGE(15u, 9u, 1u, 2u) == 0x7CEu, "edge table row");
+static_assert(RSC_PLACE(RSC_ALGORITHM_MAX_LOG_MAP, RSC_SLOT_OPTIONS_ALGORITHM_SHIFT,
+                        RSC_SLOT_OPTIONS_ALGORITHM_MASK) == 0x200u, "SLOT_OPTIONS for max-log-MAP");
+static_assert(RSC_ALGORITHM_SOVA_HAGENAUER == 0u && RSC_ALGORITHM_SOVA_BATTAIL == 1u, "SOVA algorithm values");
 
 /* Ring entries */
 static_assert(sizeof(struct rsc_desc) == 32u, "descriptor size");

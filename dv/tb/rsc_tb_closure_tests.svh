@@ -28,7 +28,7 @@ function automatic slot_t case_slot();
   cfg.crc_len = case_get("crc_len");
   cfg.crc_poly = 32'(case_get("crc_poly"));
   cfg.scale = case_get("scale");
-  cfg.rule = case_get("rule");
+  cfg.algorithm = case_get("rule");
   return cfg;
 endfunction
 

@@ -274,15 +274,16 @@ task automatic test_rx_slot_commit();
   reg_read(REG_STAT_FRAMES, frames);
   if (frames != 3) fail($sformatf("%0d frames captured before the commit, expected 3", frames));
 
-  note("commit of the receive slot with the stream stopped in the fourth frame");
-  program_slot(0, cfg);
+  // Commit a new K, so that the captured frames and the one in capture keep the old generation and N
+  note("commit of the receive slot to a new K with the stream stopped in the fourth frame");
+  program_slot(0, make_slot(264, 1, 16'h3, 1));
   serial = jobs.size();
   for (int i = 0; i < 4; i++) begin
     job = decode_job(2);
     if (i < 2) expect_status(job, ST_DESC_ERR);
     post(job);
   end
-  for (int unsigned i = CAPTURED_SYMBOLS; i < slot_n(0); i++) begin
+  for (int unsigned i = CAPTURED_SYMBOLS; i < kept_bits(cfg.k, cfg.period, cfg.mask); i++) begin
     logic signed [5:0] symbol = 6'($signed($urandom_range(14)) - 7);
     src_a.push(symbol, 1'b0);
     src_b.push(symbol, 1'b0);

@@ -20,7 +20,7 @@ typedef struct {
   int unsigned crc_len;
   logic [31:0] crc_poly;
   int unsigned scale;
-  int unsigned rule;
+  int unsigned algorithm;
 } slot_t;
 
 typedef struct {
@@ -312,7 +312,7 @@ function automatic slot_t make_slot(int unsigned k, int unsigned period, logic [
     default: cfg.crc_poly = 32'h0;
   endcase
   cfg.scale = 12;
-  cfg.rule = 0;
+  cfg.algorithm = 0;
   n = kept_bits(k, period, mask);
   pick_qpp(n, cfg.f1, cfg.f2);
   return cfg;
@@ -328,7 +328,7 @@ task automatic program_slot(int unsigned slot, slot_t cfg, bit expect_valid = 1'
   reg_write(base + SLOT_QPP_F2, 32'(cfg.f2));
   reg_write(base + SLOT_CRC, 32'(cfg.crc_len));
   reg_write(base + SLOT_POLY, cfg.crc_poly);
-  reg_write(base + SLOT_OPTIONS, 32'(cfg.scale) | (32'(cfg.rule) << 8));
+  reg_write(base + SLOT_OPTIONS, 32'(cfg.scale) | (32'(cfg.algorithm) << 8));
   reg_write(base + SLOT_COMMIT, 32'h1);
   reg_poll(base + SLOT_STATUS, 32'h8, 32'h0, 25_000, $sformatf("slot %0d commit", slot));
   reg_read(base + SLOT_STATUS, status);

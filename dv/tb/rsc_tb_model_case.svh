@@ -113,7 +113,7 @@ task automatic test_model_case();
   cfg.crc_len = case_get("crc_len");
   cfg.crc_poly = 32'(case_get("crc_poly"));
   cfg.scale = case_get("scale");
-  cfg.rule = case_get("rule");
+  cfg.algorithm = case_get("rule");
   program_slot(0, cfg);
   if (slot_n(0) != case_get("n")) fail($sformatf("N %0d here, %0d in the model", slot_n(0), case_get("n")));
   setup_rings(4, 4);

@@ -14,7 +14,7 @@ function automatic slot_t phase_slot(int unsigned slot);
   cfg.crc_len = case_get({prefix, "crc_len"});
   cfg.crc_poly = 32'(case_get({prefix, "crc_poly"}));
   cfg.scale = case_get({prefix, "scale"});
-  cfg.rule = case_get({prefix, "rule"});
+  cfg.algorithm = case_get({prefix, "rule"});
   return cfg;
 endfunction
 

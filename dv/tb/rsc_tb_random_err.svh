@@ -440,7 +440,7 @@ task automatic err_abort_thread(int unsigned serial, int unsigned fault, int uns
   err_threads--;
 endtask
 
-// Commit a slot again with the same fields, which no job may notice
+// Commit a slot again with the same fields, which keeps its generation, so no job may notice
 task automatic err_recommit(int unsigned slot);
   logic [11:0] base = REG_SLOT_BASE + REG_SLOT_STRIDE * 12'(slot);
   logic [31:0] status_old;
@@ -449,7 +449,7 @@ task automatic err_recommit(int unsigned slot);
   reg_read(base + SLOT_STATUS, status_old);
   program_slot(slot, phase_slot(slot), role != SPARE_INVALID, role != SPARE_ODD);
   reg_read(base + SLOT_STATUS, status_new);
-  if (status_new[15:8] != status_old[15:8] + 8'd1)
+  if (status_new[15:8] != status_old[15:8])
     fail($sformatf("slot %0d generation %0d after a commit from %0d", slot, status_new[15:8], status_old[15:8]));
 endtask
 

@@ -254,7 +254,7 @@ task automatic write_slot_fields(int unsigned slot, slot_t cfg);
   reg_write(base + SLOT_QPP_F2, 32'(cfg.f2));
   reg_write(base + SLOT_CRC, 32'(cfg.crc_len));
   reg_write(base + SLOT_POLY, cfg.crc_poly);
-  reg_write(base + SLOT_OPTIONS, 32'(cfg.scale) | (32'(cfg.rule) << 8));
+  reg_write(base + SLOT_OPTIONS, 32'(cfg.scale) | (32'(cfg.algorithm) << 8));
 endtask
 
 task automatic wait_commit(int unsigned slot, slot_t cfg);

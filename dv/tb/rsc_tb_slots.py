@@ -31,7 +31,7 @@ SLOTS = {
     ],
     "derive": [
         (128, "1/2", 16, 0x0000_1021, 12, 0),
-        (128, "1/2", 24, 0x0086_4CFB, 10, 1),
+        (172, "2/3", 24, 0x0086_4CFB, 10, 1),
     ],
     "abort": [
         (256, "1/2", 16, 0x0000_1021, 12, 0),
@@ -72,6 +72,7 @@ JOBS = {
 
 # Commit trials on the receive slot: frames A, B and C per trial, A and B sent under the active copy and C under the
 # next one, which the slot toggles to. The two copies are slots 0 and 1 of the table above, both committed to slot 0.
+# They differ in K and rate at the same N, so that every toggle starts a new frame generation.
 DERIVE_TRIALS = 10
 DERIVE_MAX_ITER = 6
 DERIVE_STOP = 1

@@ -709,7 +709,8 @@ task automatic test_desc_err_gen();
   note($sformatf("%0d frames captured after %0d sent", frames, pushed));
   if (frames == 0) fail("no frame captured");
 
-  program_slot(0, cfg);
+  // Commit a new K, because only a new frame shape retires the captured frames
+  program_slot(0, make_slot(264, 1, 16'h3, 1));
   for (int i = 0; i < int'(frames); i++) begin
     job = decode_job(2);
     expect_status(job, ST_DESC_ERR);
@@ -1159,7 +1160,7 @@ task automatic test_parity();
   cfg.crc_len = case_get("crc_len");
   cfg.crc_poly = 32'(case_get("crc_poly"));
   cfg.scale = case_get("scale");
-  cfg.rule = case_get("rule");
+  cfg.algorithm = case_get("rule");
   program_slot(0, cfg);
   setup_rings(4, 4);
   reg_write(REG_IRQ_ENABLE, 32'h1f);
