@@ -64,8 +64,8 @@ $(addprefix lint-,$(BUILDS)): lint-%: filelists
 	slang -Werror --quiet -f rtl/rsc_$*.f $(MODEL_LISTS) --top $(TOP) \
 		$(foreach p,$(TOP_PARAMS),-G $(p))
 
-# Layout tops of units that the decoder does not instance yet, linted on their own with both builds' lists
-LINT_UNITS ?= rsc_map_engine_pnr
+
+LINT_UNITS ?=
 
 lint-units: filelists
 	@for unit in $(LINT_UNITS); do \

@@ -13,8 +13,8 @@ simulated with the top-level testbench (``make gate``).
 coverage, and each test leaves ``coverage.dat`` in its output folder. ``make coverage`` reads that data and gives the
 line, branch and cover-point figures of both builds, with the exclusions of ``dv/coverage/exclusions.tsv``.
 ``make elab`` has Yosys read the whole design and fails on any latch, combinational loop, undriven or multiply driven
-net. Both targets also check the layout tops named in ``LINT_UNITS``, which hold units that the decoder does not
-instance yet. At present that is the max-log-MAP engine, through ``rsc_map_engine_pnr``.
+net. Both targets also check the layout tops named in ``LINT_UNITS``, for a unit that the decoder does not instance
+yet. The list is empty, because the decoder instances every unit.
 
 Outputs go to ``build/`` unless you set ``OUT``. A test leaves its compile and run logs in ``build/<BUILD>/<test>/``.
 

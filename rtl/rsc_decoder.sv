@@ -20,6 +20,11 @@ module rsc_decoder
   localparam int unsigned WORD_W = EXT_OFF_W - 1;
   localparam int unsigned SHIFT_W = 5;
 
+  // Engines of a lane
+  localparam int unsigned ENGINE_SOVA = 0;
+  localparam int unsigned ENGINE_MAP = 1;
+  localparam int unsigned ENGINES = 2;
+
   // Wait eight idle clocks, because an engine reads its configuration up to six clocks after a step
   localparam int unsigned QUIET_CLOCKS = 8;
   localparam int unsigned QUIET_W = $clog2(QUIET_CLOCKS + 1);
@@ -211,6 +216,7 @@ module rsc_decoder
   logic [S-1:0] in_first;
   logic [S-1:0] in_known;
   logic [S-1:0] in_last;
+  logic [S-1:0] in_end;
   logic [S-1:0] in_flush;
   llr_t [S-1:0] in_a;
   llr_t [S-1:0] in_b;
@@ -267,6 +273,7 @@ module rsc_decoder
       .step_first    (in_first),
       .step_known    (in_known),
       .step_last     (in_last),
+      .step_end      (in_end),
       .step_flush    (in_flush),
       .step_a        (in_a),
       .step_b        (in_b),
@@ -382,12 +389,11 @@ module rsc_decoder
     logic gear_first;
     logic gear_known;
     logic gear_last;
+    logic gear_end;
     logic gear_flush;
     llr_t gear_a;
     llr_t gear_b;
     logic [SISO_TAG_W-1:0] gear_tag;
-
-    rsc_siso_if siso ();
 
     rsc_outer_gearbox u_gearbox (
         .clk         (clk),
@@ -413,47 +419,92 @@ module rsc_decoder
         .step_first  (gear_first),
         .step_known  (gear_known),
         .step_last   (gear_last),
+        .step_end    (gear_end),
         .step_flush  (gear_flush),
         .step_a      (gear_a),
         .step_b      (gear_b),
         .step_tag    (gear_tag)
     );
 
-    // Feed the engine from the running half
-    assign siso.mode = mode;
-    assign siso.rule = rel_rule_e'(cfg.algorithm[0]);
-    assign siso.scale = cfg.scale;
-    assign siso.trellis = (mode == MODE_OUTER) ? job.trellis_outer : job.trellis_inner;
-    assign siso.in_valid = (mode == MODE_OUTER) ? gear_valid : in_valid[t];
-    assign siso.in_first = siso.in_valid && ((mode == MODE_OUTER) ? gear_first : in_first[t]);
-    assign siso.in_known_start = siso.in_valid && ((mode == MODE_OUTER) ? gear_known : in_known[t]);
-    assign siso.in_last = siso.in_valid && ((mode == MODE_OUTER) ? gear_last : in_last[t]);
-    assign siso.in_flush = (mode == MODE_OUTER) ? gear_flush : in_flush[t];
-    assign siso.in_end = siso.in_last;
-    assign siso.kill = feed_kill;
-    assign siso.in_llr_a = (mode == MODE_OUTER) ? gear_a : in_a[t];
-    assign siso.in_llr_b = (mode == MODE_OUTER) ? gear_b : in_b[t];
-    assign siso.in_tag = (mode == MODE_OUTER) ? gear_tag : in_tag[t];
+    // Take the step of the running half
+    logic step_valid;
+    logic step_first;
+    logic step_known;
+    logic step_last;
+    logic step_end;
+    logic step_flush;
+    llr_t step_a;
+    llr_t step_b;
+    logic [SISO_TAG_W-1:0] step_tag;
 
-    assign lane_busy[t] = siso.in_valid || siso.in_flush;
+    assign step_valid = (mode == MODE_OUTER) ? gear_valid : in_valid[t];
+    assign step_first = (mode == MODE_OUTER) ? gear_first : in_first[t];
+    assign step_known = (mode == MODE_OUTER) ? gear_known : in_known[t];
+    assign step_last  = (mode == MODE_OUTER) ? gear_last : in_last[t];
+    assign step_end   = (mode == MODE_OUTER) ? gear_end : in_end[t];
+    assign step_flush = (mode == MODE_OUTER) ? gear_flush : in_flush[t];
+    assign step_a     = (mode == MODE_OUTER) ? gear_a : in_a[t];
+    assign step_b     = (mode == MODE_OUTER) ? gear_b : in_b[t];
+    assign step_tag   = (mode == MODE_OUTER) ? gear_tag : in_tag[t];
+
+    // Feed the engine of the job's algorithm alone, flush clocks only to the SOVA engine
+    logic [ENGINES-1:0] selected;
+
+    assign selected[ENGINE_SOVA] = cfg.algorithm != ALG_MAX_LOG_MAP;
+    assign selected[ENGINE_MAP]  = cfg.algorithm == ALG_MAX_LOG_MAP;
+
+    rsc_siso_if siso[ENGINES] ();
+
+    for (genvar e = 0; e < ENGINES; e++) begin : g_feed
+      assign siso[e].mode = mode;
+      assign siso[e].rule = rel_rule_e'(cfg.algorithm[0]);
+      assign siso[e].scale = cfg.scale;
+      assign siso[e].trellis = (mode == MODE_OUTER) ? job.trellis_outer : job.trellis_inner;
+      assign siso[e].in_valid = selected[e] && step_valid;
+      assign siso[e].in_first = siso[e].in_valid && step_first;
+      assign siso[e].in_known_start = siso[e].in_valid && step_known;
+      assign siso[e].in_last = siso[e].in_valid && step_last;
+      assign siso[e].in_end = siso[e].in_valid && step_end;
+      assign siso[e].in_flush = (e == ENGINE_SOVA) && selected[e] && step_flush;
+      assign siso[e].kill = feed_kill;
+      assign siso[e].in_llr_a = step_a;
+      assign siso[e].in_llr_b = step_b;
+      assign siso[e].in_tag = step_tag;
+    end
 
     rsc_siso_engine u_engine (
         .clk  (clk),
         .rst_n(rst_n),
-        .siso (siso)
+        .siso (siso[ENGINE_SOVA])
     );
 
-    assign res_valid[t]   = siso.out_valid;
-    assign res_tag[t]     = siso.out_tag;
-    assign res_hard_m[t]  = siso.out_hard_m;
-    assign res_hard_c0[t] = siso.out_hard_c[0];
-    assign res_ext_a[t]   = siso.out_ext_a;
-    assign res_ext_b[t]   = siso.out_ext_b;
+    rsc_map_engine u_map_engine (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .siso (siso[ENGINE_MAP])
+    );
 
+    // Hold off the next half while a step, a flush clock or a max-log-MAP drain is pending
+    assign lane_busy[t] = step_valid || siso[ENGINE_SOVA].in_flush || siso[ENGINE_MAP].busy;
+
+    // Take the results of the selected engine
     logic unused_hard_c1;
-    logic unused_busy;
-    assign unused_hard_c1 = siso.out_hard_c[1];
-    assign unused_busy = siso.busy;
+    logic unused_sova_busy;
+
+    assign res_valid[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_valid :
+        siso[ENGINE_SOVA].out_valid;
+    assign res_tag[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_tag : siso[ENGINE_SOVA].out_tag;
+    assign res_hard_m[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_hard_m :
+        siso[ENGINE_SOVA].out_hard_m;
+    assign res_hard_c0[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_hard_c[0] :
+        siso[ENGINE_SOVA].out_hard_c[0];
+    assign res_ext_a[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_ext_a :
+        siso[ENGINE_SOVA].out_ext_a;
+    assign res_ext_b[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_ext_b :
+        siso[ENGINE_SOVA].out_ext_b;
+
+    assign unused_hard_c1 = ^{siso[ENGINE_SOVA].out_hard_c[1], siso[ENGINE_MAP].out_hard_c[1]};
+    assign unused_sova_busy = siso[ENGINE_SOVA].busy;
 
     rsc_out_gearbox #(
         .DEC_DEPTH(DEC_DEPTH)

@@ -52,6 +52,7 @@ module rsc_inner_sched
     output logic [S-1:0]                 step_first,
     output logic [S-1:0]                 step_known,
     output logic [S-1:0]                 step_last,
+    output logic [S-1:0]                 step_end,
     output logic [S-1:0]                 step_flush,
     output llr_t [S-1:0]                 step_a,
     output llr_t [S-1:0]                 step_b,
@@ -93,6 +94,7 @@ module rsc_inner_sched
   logic [S-1:0] lane_valid;
   logic [S-1:0] lane_first_pos;
   logic [S-1:0] lane_end_pos;
+  logic [S-1:0] lane_stream_end;
   logic owned;
   logic final_pos;
 
@@ -162,6 +164,7 @@ module rsc_inner_sched
       lane_valid[t] = run && window_start && segment < (SHIFT_W + 1)'(S);
       lane_first_pos[t] = (known_starts ? (shift == 0) : (segment == 0)) && offset == '0;
       lane_end_pos[t] = segment == (SHIFT_W + 1)'(S - 1) && offset == der.w - 1'b1;
+      lane_stream_end[t] = lane_valid[t] && (lane_end_pos[t] || last_pos);
     end
   end
 
@@ -188,6 +191,7 @@ module rsc_inner_sched
     logic [S-1:0]             first;
     logic [S-1:0]             known;
     logic [S-1:0]             last;
+    logic [S-1:0]             stream_end;
     logic                     owned;
     logic                     final_step;
     logic                     zero_prior;
@@ -208,6 +212,7 @@ module rsc_inner_sched
           first: lane_valid & ~started,
           known: lane_valid & ~started & lane_first_pos,
           last: lane_valid & lane_end_pos,
+          stream_end: lane_stream_end,
           owned: owned,
           final_step: final_pos,
           zero_prior: first_iter,
@@ -295,6 +300,7 @@ module rsc_inner_sched
     step_first <= stage[1].first;
     step_known <= stage[1].known;
     step_last  <= stage[1].last;
+    step_end   <= stage[1].stream_end;
     for (int t = 0; t < S; t++) begin
       inner_tag_t tag;
       tag            = '0;

@@ -36,6 +36,7 @@ module rsc_outer_gearbox
     output logic                  step_first,
     output logic                  step_known,
     output logic                  step_last,
+    output logic                  step_end,
     output logic                  step_flush,
     output llr_t                  step_a,
     output llr_t                  step_b,
@@ -197,6 +198,7 @@ module rsc_outer_gearbox
     step_first <= first_pending;
     step_known <= first_pending && step == '0;
     step_last  <= step == last_step;
+    step_end   <= is_last;
     step_a     <= keep0 ? head0.value : '0;
     step_b     <= keep1 ? second_value : '0;
     step_tag   <= tag;
