@@ -350,7 +350,7 @@ module rsc_tb_ext_mon
     $fdisplay(fd, "crc_len %0d", job_cfg.crc_len);
     $fdisplay(fd, "crc_poly %0d", job_cfg.crc_poly);
     $fdisplay(fd, "scale %0d", job_cfg.scale);
-    $fdisplay(fd, "algorithm %0d", job_cfg.algorithm);
+    $fdisplay(fd, "rule %0d", job_cfg.algorithm);
     $fdisplay(fd, "max_iter %0d", job_max_iter);
     $fdisplay(fd, "stop %0d", job_stop);
     $fdisplay(fd, "outer %h", job_outer);

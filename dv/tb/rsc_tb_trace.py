@@ -69,11 +69,9 @@ def main():
             fields[key] = int(value, 16) if key in ("outer", "inner") else int(value)
     with open(os.path.join(folder, "chan_read.txt")) as handle:
         chan = [int(line) for line in handle if line.strip()]
-    if fields["algorithm"] not in (0, 1):
-        sys.exit("job.txt names algorithm %d, which the model does not decode" % fields["algorithm"])
     slot = qpp.Slot(k=fields["k"], period=fields["period"], mask=fields["mask"], f1=fields["f1"], f2=fields["f2"],
                     crc_len=CRC_BITS[fields["crc_len"]], crc_poly=fields["crc_poly"], scale=fields["scale"],
-                    rule=fields["algorithm"])
+                    rule=fields["rule"])
     if len(chan) != slot.n:
         sys.exit("chan_read.txt has %d values, N is %d" % (len(chan), slot.n))
     outer = unpack_trellis(fields["outer"])
