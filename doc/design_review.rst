@@ -7,7 +7,8 @@ and timing budgets. That review found cases 1 to 10. Cases 11 to 18 were found a
 way. Cases 16 to 18 concern the schedule for general inner codes, whose class and renumbering rules, boundary chain,
 correction pass and clock counts are given in the Decoding algorithm specification, sections Inner table classes and
 First inner half of a general code. Cases 19 to 21 were found in the review of the change that selects one slot on
-the configuration path and derives the CRC matrix per job. Every case below failed on the plan as it then stood, and the fix is now part of the
+the configuration path and derives the CRC matrix per job. Cases 22 to 25 were found in the review of the max-log-MAP
+engine and its selection per slot (Decoding algorithm specification, section Max-log-MAP engine). Every case below failed on the plan as it then stood, and the fix is now part of the
 design. The last column names the test or run that covers the case.
 
 The reviewers also checked these points and found them sound: the metric bound (stored metrics at most 248, candidates
@@ -192,3 +193,37 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
        Case 10 and Known issues are updated.
      - document check, ``ctrl_crc_derive`` (length none gives a zero matrix), ``top_commit_during_derive``,
        ``top_crc_none_stop``
+   * - 22
+     - A slot commit that changed only the algorithm advanced the frame generation. The frames already captured on the
+       slot completed DESC_ERR, so every switch between SOVA and max-log-MAP lost one or two frames.
+     - high
+     - The generation advances only on a commit that changes ``K``, the period or the mask. The algorithm, scale, CRC
+       length and polynomial and the interleaver coefficients apply from the next job's check and drop no captured
+       frame. The Interface specification says so, and the tests that relied on a commit to retire frames now commit
+       a new ``K``.
+     - ``top_map_alg_switch`` (frames captured on one slot and the algorithm committed back and forth between jobs,
+       every job decoded against the model, a change of ``K`` still giving DESC_ERR), ``regfile_slot`` (each field
+       class alone), ``top_desc_err_gen``, ``top_rx_slot_commit``
+   * - 23
+     - An output bit that depends only on the state, as in the outer code (1 + D + D^2, D + D^2), splits the edges by
+       state pairs. A minimum fed one edge per state gave that bit a wrong LLR.
+     - high
+     - Each bit value takes a masked minimum over all 2M edges, with the masks taken from the committed table.
+     - ``map_state_output_code``, ``top_map_state_output`` (max-log-MAP decodes of that code against the model)
+   * - 24
+     - The saturated metric 255 of a state that is unreachable after a known start, or that cannot reach the
+       terminated end, is no infinity in a three-term sum of up to 558. A legal backward spread of 240 let an
+       impossible edge flip a decision at step 0.
+     - high
+     - Such states carry a flag in the first and last ``nu`` steps of a stream, and their edges take no part in the
+       minima.
+     - ``map_unreachable_spread`` (large backward spreads at a known start and at the terminated end) and the bound
+       assertion of the engine's checker that no flagged edge wins a minimum
+   * - 25
+     - The acquisition started at the stream's end only when fewer than L steps followed a window. With exactly L
+       steps after it, the acquisition started from equal metrics and ignored the terminated end (K = 8,188, rate 1/2,
+       large build, engine 7, whose outer stream of 1,056 steps ends in a whole window).
+     - medium
+     - Where at most L steps follow a window, the acquisition starts at the stream's end with the end rule.
+     - ``map_last_window_residues`` (streams of every length residue modulo 32 with a terminated end),
+       ``top_map_k8188``

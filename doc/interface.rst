@@ -324,7 +324,9 @@ ENCODE jobs ignore it.
 ``GENERATION`` increments by one, modulo 256, on a commit whose new copy differs from the active copy in ``K``,
 ``PERIOD`` or ``MASK``, the fields that shape a captured frame. A commit that changes only decode fields (``F1``,
 ``F2``, ``LEN``, ``POLY``, ``SCALE`` or ``ALGORITHM``) leaves ``GENERATION`` as it is, so frames already captured on the
-slot stay valid and decode with the new fields, which apply from the next job's check.
+slot stay valid and decode with the new fields, which apply from the next job's check. The comparison takes the
+register values, mask bits at and above ``2P`` included. The active copy is all zero after reset, so the first commit of
+a legal copy always increments ``GENERATION``.
 
 That ``pi`` is a permutation of ``0 .. N-1`` is your responsibility. Bits of ``POLY`` at and above ``L`` are ignored.
 A job on a slot that is not committed, not valid or whose ``S_DIVIDES_N`` is 0 completes with DESC_ERR.

@@ -156,7 +156,10 @@ Frame records
 ~~~~~~~~~~~~~
 
 The writer queues one record per captured frame when the frame is complete, and one per declared loss. The slot index,
-its generation and ``N`` are latched when the marker that starts the frame is decided.
+its generation and ``N`` are latched when the marker that starts the frame is decided. A commit that changes ``K``,
+``PERIOD`` or ``MASK`` of the slot gives it a new generation, so a DECODE job that latches the new copy completes
+DESC_ERR on every frame captured before the commit. A commit of decode fields alone (``ALGORITHM``, ``SCALE``, the CRC
+or the interleaver coefficients) keeps the generation, and those frames decode with the new fields.
 
 ============  =====  ===========================================================================================
 Field         Bits   Meaning

@@ -168,7 +168,8 @@ Test                            What it checks
                                 can name a spare slot or another committed slot than the receive slot, and on the latter
                                 it must complete with check 8 and release its frame. Each group of jobs gets its own
                                 memory latency and ready and valid rates, and slots other than the receive slot are
-                                committed again while jobs run. Where an abort lands within a few cycles of a boundary
+                                committed again with the same fields while jobs run, which must keep their generation.
+                                Where an abort lands within a few cycles of a boundary
                                 that the testbench cannot place more exactly, either outcome is accepted and the log says
                                 which happened. Each DECODE job is compared with the model's decode of the frame it took,
                                 which an abort before dispatch leaves to the next one. A DECODE job that stops early on
@@ -186,9 +187,10 @@ Test                            What it checks
                                 12), one sweep for another slot and one for the job's own slot. ENCODE jobs must
                                 equal the testbench encoder's frame under the old or the new copy (CRC-16 or CRC-32), the
                                 change from new to old must happen once, and the ENCODE after each commit must use the new
-                                copy. DECODE trials around the same lead must either decode the frame with the old copy or
-                                complete DESC_ERR, the frame behind must complete DESC_ERR and the next frame must decode
-                                with the new copy
+                                copy. The two copies of the receive slot differ in ``K`` and rate at the same ``N``, so
+                                every commit starts a new frame generation. DECODE trials around the same lead must either
+                                decode the frame with the old copy or complete DESC_ERR, the frame behind must complete
+                                DESC_ERR and the next frame must decode with the new copy
 ``top_crc_none_stop``           A slot without CRC: DECODE jobs with stop on CRC run to ``max_iter``, and ENCODE jobs
                                 append no CRC, between ENCODE jobs of a CRC-32 slot
 ``top_k64_crc_stop_large``      K = 64 with CRC-16 and CRC-32 on the large build: clean frames stop on the CRC after
@@ -407,7 +409,8 @@ counter read or write as it increments          Concurrent requests       ``regf
 ``COMMIT`` writes to two slots                  Configuration slots       ``regfile_slot``
 slot commit as a job latches or uses its slot   Configuration slots,      ``top_commit_during_derive``, ``ctrl_jobs``
                                                 Job start
-slot commit after capture, before the check     Concurrent requests       ``top_desc_err_gen``, ``ctrl_jobs``
+slot commit after capture, before the check     Concurrent requests       ``top_desc_err_gen``, ``ctrl_jobs``,
+                                                                          ``regfile_slot``
 commit of the receive slot mid-frame            Concurrent requests       ``top_rx_slot_commit``
 ``RX_SLOT`` changed mid-frame                   Concurrent requests       ``top_slot_crc_alternate``
 receive settings written while receiving        Register access           ``regfile_access``, ``top_reg_reset``
