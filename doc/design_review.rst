@@ -209,21 +209,26 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
        state pairs. A minimum fed one edge per state gave that bit a wrong LLR.
      - high
      - Each bit value takes a masked minimum over all 2M edges, with the masks taken from the committed table.
-     - ``map_state_output_code``, ``top_map_state_output`` (max-log-MAP decodes of that code against the model)
+     - ``map_corner`` (both codes whose output bit depends only on the state), ``top_map_state_output`` (max-log-MAP
+       decodes of that code against the model)
    * - 24
      - The saturated metric 255 of a state that is unreachable after a known start, or that cannot reach the
-       terminated end, is no infinity in a three-term sum of up to 558. A legal backward spread of 240 let an
-       impossible edge flip a decision at step 0.
-     - high
+       terminated end, is no infinity in a three-term sum of up to 572. Where a bit value has no edge from a
+       reachable state (a code bit that depends only on the state, next to a known start, or the input bit of a tail
+       step), the minimum of that value took an impossible edge and gave a wrong LLR and extrinsic. The decision
+       flip first reported at step 0 cannot occur, because states ``p`` and ``p + M/2`` have the same successors, so
+       the best sum of a step is never a flagged one.
+     - low
      - Such states carry a flag in the first and last ``nu`` steps of a stream, and their edges take no part in the
        minima.
-     - ``map_unreachable_spread`` (large backward spreads at a known start and at the terminated end) and the bound
-       assertion of the engine's checker that no flagged edge wins a minimum
+     - ``map_corner`` (streams at scales of 1 to 4 sixteenths where the flags decide an extrinsic, at a known start and
+       at the terminated end) and the bound assertion of the engine's checker that no flagged edge wins a minimum
    * - 25
      - The acquisition started at the stream's end only when fewer than L steps followed a window. With exactly L
        steps after it, the acquisition started from equal metrics and ignored the terminated end (K = 8,188, rate 1/2,
        large build, engine 7, whose outer stream of 1,056 steps ends in a whole window).
      - medium
      - Where at most L steps follow a window, the acquisition starts at the stream's end with the end rule.
-     - ``map_last_window_residues`` (streams of every length residue modulo 32 with a terminated end),
+     - ``map_lengths`` (streams of every length residue modulo 32 with a terminated end, and streams with exactly 32
+       steps after a window),
        ``top_map_k8188``
