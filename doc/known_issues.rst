@@ -32,6 +32,12 @@ Restrictions of the code family
      - The interleaver is weak at this size and costs coding gain. The reference model left 54 bit errors in one
        frame at 2.5 dB after 8 iterations. The block decodes it correctly, and the choice of K and rate is
        firmware's.
+   * - The largest K of the legal block sizes table at rate 3/4 (N = 10,928 = 2^4 x 683) and, on the small build,
+       at rate 4/5 (N = 10,244 = 2^2 x 13 x 197) also leave a nearly linear permutation.
+     - ``f2`` must be a multiple of 1,366 or of 5,122. At seeds 1 and 2 the model's decodes after 6 iterations kept
+       17 to 42 bit errors per frame in ``top_largest_k_3_4`` at 3.5 dB and 10 to 83 in ``top_largest_k_4_5`` on the
+       small build at 4.5 dB, so those jobs end with CRC_FAIL. The block gives the model's results value by value.
+       These tests therefore check the decoder at the largest K, but not that such a frame can be decoded.
    * - Some puncture masks are catastrophic for some outer codes (the rate 3/4 mask 0x17 with the (7,5) code cannot
        be decoded even without noise).
      - The commit checks the rate and that every step keeps a bit, not the distance of the punctured code. Firmware
@@ -74,10 +80,9 @@ Registers and interrupt
 
    * - Some statements of the Interface specification have no check in any test.
      - A trace of the specification against the tests found no check that a ring size change moves no index, that
-       reserved descriptor fields are ignored, of the largest ``K`` at rates 2/3, 3/4 and 4/5 in the legal block sizes
-       table, or of ring setup refused while ``STATUS.BUSY`` is set with ``ENABLE`` at 0 at the top level (the register file
-       testbench checks it). ``STAT_OVERFLOWS`` and ``STAT_DESKEWS`` are checked only in the receive path and
-       register file testbenches.
+       reserved descriptor fields are ignored, or of ring setup refused while ``STATUS.BUSY`` is set with ``ENABLE`` at
+       0 at the top level (the register file testbench checks it). ``STAT_OVERFLOWS`` and ``STAT_DESKEWS`` are checked
+       only in the receive path and register file testbenches.
 
    * - ``top_table_commit_decode`` does not always tell which table its queued job should use.
      - The test reads ``TABLE_STATUS`` every third cycle. When the pending bits clear within the two cycles around the

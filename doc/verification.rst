@@ -234,6 +234,21 @@ Test                            What it checks
                                 decode a frame alike
 ==============================  =========================================================================================
 
+Interface statements
+--------------------
+
+The tests below check statements of the Interface specification at the ports that no other top-level test reaches.
+Their model cases are in ``dv/tb/rsc_tb_vectors.py``.
+
+==========================  ===========================================================================================
+Test                        What it checks
+==========================  ===========================================================================================
+``top_largest_k_<rate>``    A model case at the largest ``K`` of the legal block sizes table for the build, at rate
+                            2/3, 3/4 or 4/5 (8,188, 8,192 and 8,188 on the large build, 8,192, 8,192 and 8,191 on the
+                            small one), two job frames compared value by value as in ``top_rate_<rate>``. Rate 3/4
+                            uses the systematic (1, 5/7) outer code
+==========================  ===========================================================================================
+
 Fault injection
 ---------------
 

@@ -35,6 +35,11 @@ CASES = {
     "first_job_stable": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=10, stop=2, ebn0=2.5, same=True),
     "axi_outstanding": dict(k=4096, rate="1/2", crc=16, jobs=1, max_iter=3, stop=0),
     "decode_gen": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=8, stop=1, ebn0=8.0, inner="rec_4_n"),
+    # Largest K of the legal block sizes table for each build, by S
+    "largest_k_2_3": dict(k={8: 8188, 2: 8192}, rate="2/3", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.5),
+    "largest_k_3_4": dict(k={8: 8192, 2: 8192}, rate="3/4", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.5,
+                          outer="rsc_1_5_7"),
+    "largest_k_4_5": dict(k={8: 8188, 2: 8191}, rate="4/5", crc=16, jobs=2, max_iter=6, stop=1, ebn0=4.5),
 }
 
 
@@ -55,10 +60,12 @@ def main():
     engines = BUILDS[args.build]
     rng = np.random.default_rng(args.seed)
     crc_len = spec["crc"]
-    slot = qpp.slot_for(spec["k"], spec["rate"], crc_len, seed=args.seed)
+    k = spec["k"][engines] if isinstance(spec["k"], dict) else spec["k"]
+    slot = qpp.slot_for(k, spec["rate"], crc_len, seed=args.seed)
     if slot.n % engines:
         sys.exit("S = %d does not divide N = %d" % (engines, slot.n))
-    outer = codes.trellis(codes.DEFAULT_OUTER)
+    outer_name = spec.get("outer", codes.DEFAULT_OUTER)
+    outer = codes.trellis(outer_name)
     inner = codes.trellis(spec.get("inner", codes.DEFAULT_INNER))
     two = spec.get("two", False)
     ebn0 = spec.get("ebn0", EBN0_DEFAULT)
@@ -104,7 +111,7 @@ def main():
 
     # Receive weights per job frame
     wa, wb, ea, eb = spec.get("weights", (8, 8, 1, 1) if two else (8, 8, 1, 0))
-    outer_rows, outer_nu, _ = codes.table(codes.DEFAULT_OUTER)
+    outer_rows, outer_nu, _ = codes.table(outer_name)
     inner_rows, inner_nu, _ = codes.table(spec.get("inner", codes.DEFAULT_INNER))
     peak = 64 * 8 * (wa * ea + wb * eb) // 8
     case = [("k", slot.k), ("period", slot.period), ("mask", slot.mask), ("f1", slot.f1), ("f2", slot.f2),
