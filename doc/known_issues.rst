@@ -79,10 +79,10 @@ Registers and interrupt
        fails on both builds and is listed in ``dv/tests/known_failures.list``.
 
    * - Some statements of the Interface specification have no check in any test.
-     - A trace of the specification against the tests found no check that a ring size change moves no index, that
-       reserved descriptor fields are ignored, or of ring setup refused while ``STATUS.BUSY`` is set with ``ENABLE`` at
-       0 at the top level (the register file testbench checks it). ``STAT_OVERFLOWS`` and ``STAT_DESKEWS`` are checked
-       only in the receive path and register file testbenches.
+     - A trace of the specification against the tests found no check that a ring size change moves no index, or of
+       ring setup refused while ``STATUS.BUSY`` is set with ``ENABLE`` at 0 at the top level (the register file
+       testbench checks it). ``STAT_OVERFLOWS`` and ``STAT_DESKEWS`` are checked only in the receive path and register
+       file testbenches.
 
    * - ``top_table_commit_decode`` does not always tell which table its queued job should use.
      - The test reads ``TABLE_STATUS`` every third cycle. When the pending bits clear within the two cycles around the

@@ -238,7 +238,7 @@ Interface statements
 --------------------
 
 The tests below check statements of the Interface specification at the ports that no other top-level test reaches.
-Their model cases are in ``dv/tb/rsc_tb_vectors.py``.
+They are in ``dv/tb/rsc_tb_iface_tests.svh``, and the model cases among them in ``dv/tb/rsc_tb_vectors.py``.
 
 ==========================  ===========================================================================================
 Test                        What it checks
@@ -247,6 +247,10 @@ Test                        What it checks
                             2/3, 3/4 or 4/5 (8,188, 8,192 and 8,188 on the large build, 8,192, 8,192 and 8,191 on the
                             small one), two job frames compared value by value as in ``top_rate_<rate>``. Rate 3/4
                             uses the systematic (1, 5/7) outer code
+``top_desc_reserved``       The ``desc_reserved`` model case and two ENCODE jobs with every reserved descriptor bit
+                            (word 0 bits [15:10], [23:21] and [31:26], and word 3) set in alternate descriptors and
+                            random in the others. Every completion, decoded word and extrinsic must equal the model's,
+                            and every modulator frame the testbench encoder's
 ==========================  ===========================================================================================
 
 Fault injection

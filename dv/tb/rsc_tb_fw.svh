@@ -433,15 +433,28 @@ function automatic logic [63:0] descriptor_word0(job_t job);
   return {job.tag, 6'b0, job.stop, 3'b0, 5'(job.max_iter), 6'b0, 2'(job.slot), job.opcode};
 endfunction
 
+// Reserved descriptor bits, written as 0 unless a test sets reserved_fill_on
+localparam logic [63:0] DESC_WORD0_RESERVED = 64'h0000_0000_FCE0_FC00;
+bit reserved_fill_on;
+int unsigned reserved_fill_count;
+
+// Set every reserved bit in odd-numbered posts and random ones in the others
+function automatic logic [63:0] reserved_fill();
+  if (!reserved_fill_on) return 64'h0;
+  reserved_fill_count++;
+  return (reserved_fill_count % 2 == 1) ? '1 : {$urandom, $urandom};
+endfunction
+
 // Write the descriptor at the tail without moving SQ_TAIL
 task automatic post(job_t job, bit ring = 1'b1);
   logic [63:0] entry = SQ_BASE + 64'(32 * sq_tail);
+  logic [63:0] reserved = reserved_fill();
   job.index = sq_tail;
   if ((job.status_mask & ~(status_bit(ST_DESC_ERR) | status_bit(ST_SYNC_LOST))) != 0) job_ranges(job);
-  mem.poke(entry, descriptor_word0(job));
+  mem.poke(entry, descriptor_word0(job) | (reserved & DESC_WORD0_RESERVED));
   mem.poke(entry + 8, job.out_addr);
   mem.poke(entry + 16, job.in_addr);
-  mem.poke(entry + 24, 64'h0);
+  mem.poke(entry + 24, reserved);
   if (job.opcode == OP_DECODE && job.write_hi > job.write_lo) begin
     mem.fill(job.write_lo, int'((job.write_hi - job.write_lo) >> 3) + 1, POISON);
   end

@@ -1280,6 +1280,7 @@ endtask
 `include "rsc_tb_slot_tests.svh"
 `include "rsc_tb_concurrent_tests.svh"
 `include "rsc_tb_spec_tests.svh"
+`include "rsc_tb_iface_tests.svh"
 
 task automatic run_test(string name);
   apply_reset(10);
@@ -1324,6 +1325,6 @@ task automatic run_test(string name);
     "sync_flywheel": test_sync_flywheel();
     "status_priority": test_status_priority();
     "table_commit_decode": test_table_commit_decode();
-    default: fail($sformatf("unknown test %s", name));
+    default: run_iface_test(name);
   endcase
 endtask

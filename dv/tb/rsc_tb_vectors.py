@@ -35,6 +35,7 @@ CASES = {
     "first_job_stable": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=10, stop=2, ebn0=2.5, same=True),
     "axi_outstanding": dict(k=4096, rate="1/2", crc=16, jobs=1, max_iter=3, stop=0),
     "decode_gen": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=8, stop=1, ebn0=8.0, inner="rec_4_n"),
+    "desc_reserved": dict(k=512, rate="1/2", crc=16, jobs=4, max_iter=8, stop=3),
     # Largest K of the legal block sizes table for each build, by S
     "largest_k_2_3": dict(k={8: 8188, 2: 8192}, rate="2/3", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.5),
     "largest_k_3_4": dict(k={8: 8192, 2: 8192}, rate="3/4", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.5,
