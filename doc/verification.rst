@@ -251,6 +251,15 @@ Test                        What it checks
                             (word 0 bits [15:10], [23:21] and [31:26], and word 3) set in alternate descriptors and
                             random in the others. Every completion, decoded word and extrinsic must equal the model's,
                             and every modulator frame the testbench encoder's
+``top_ring_resize``         Both rings are resized twice while empty, with ``CTRL.ENABLE`` at 0: the submission
+                            ring from 16 to 4 and then 32 entries, the completion ring from 4 to 8 and then 4. The four
+                            indices read the same before and after each change. ENCODE jobs then continue at the entry
+                            the indices name and wrap at the new size, each frame checked against the testbench
+                            encoder, and a DECODE job runs on the last sizes
+``top_ring_setup_busy``     Writes to the six ring base and size registers are refused (PSLVERR, value kept) while
+                            ``CTRL.ENABLE`` is 1 with no job, while a DECODE job waits for its frame with ``ENABLE`` at
+                            1 and at 0, and again after ``ENABLE`` is set once more. Once that job has completed with
+                            ``ENABLE`` at 0 and ``STATUS.BUSY`` has cleared, every write is accepted
 ==========================  ===========================================================================================
 
 Fault injection

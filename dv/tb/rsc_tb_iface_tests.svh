@@ -37,9 +37,169 @@ task automatic test_desc_reserved();
   if (ones == 0 || random == 0) fail("the descriptors did not carry both reserved fills");
 endtask
 
+// Ring setup registers and one writable bit of each
+localparam logic [11:0] RING_SETUP_REGS[6] = '{
+    REG_SQ_BASE_LO, REG_SQ_BASE_HI, REG_SQ_SIZE, REG_CQ_BASE_LO, REG_CQ_BASE_HI, REG_CQ_SIZE
+};
+localparam logic [31:0] RING_SETUP_FLIPS[6] = '{
+    32'h0010_0000, 32'h0000_0001, 32'h0000_0001, 32'h0010_0000, 32'h0000_0001, 32'h0000_0003
+};
+
+// Check the four ring indices
+task automatic expect_ring_indices(int unsigned sq_head, int unsigned sq_tail_index, int unsigned cq_head_index,
+                                   int unsigned cq_tail, string what);
+  reg_expect(REG_SQ_HEAD, 32'(sq_head), '1, {what, ": SQ_HEAD"});
+  reg_expect(REG_SQ_TAIL, 32'(sq_tail_index), '1, {what, ": SQ_TAIL"});
+  reg_expect(REG_CQ_HEAD, 32'(cq_head_index), '1, {what, ": CQ_HEAD"});
+  reg_expect(REG_CQ_TAIL, 32'(cq_tail), '1, {what, ": CQ_TAIL"});
+endtask
+
+// Change both ring sizes with the rings empty and the job engine stopped
+task automatic resize_rings(int unsigned sq_size_log2, int unsigned cq_size_log2);
+  int unsigned index_sq = sq_tail;
+  int unsigned index_cq = cq_head;
+  enable(1'b0, 1'b0);
+  reg_poll(REG_STATUS, 32'h1, 32'h0, 100_000, "STATUS.BUSY before a ring size change");
+  expect_ring_indices(index_sq, index_sq, index_cq, index_cq, "rings empty before the size change");
+  note($sformatf("ring sizes %0d and %0d entries to %0d and %0d at indices %0d and %0d", 1 << sq_log2, 1 << cq_log2,
+                 1 << sq_size_log2, 1 << cq_size_log2, index_sq, index_cq));
+  reg_write(REG_SQ_SIZE, 32'(sq_size_log2));
+  reg_write(REG_CQ_SIZE, 32'(cq_size_log2));
+  sq_log2 = sq_size_log2;
+  cq_log2 = cq_size_log2;
+  mem.fill(CQ_BASE, (1 << cq_size_log2) * 2, POISON);
+  reg_expect(REG_SQ_SIZE, 32'(sq_size_log2), '1, "SQ_SIZE after the change");
+  reg_expect(REG_CQ_SIZE, 32'(cq_size_log2), '1, "CQ_SIZE after the change");
+  expect_ring_indices(index_sq, index_sq, index_cq, index_cq, "indices after the size change");
+  enable(1'b1, 1'b0);
+endtask
+
+// ENCODE jobs in groups that fit both rings, each frame against the testbench encoder
+task automatic run_encodes(int unsigned count);
+  int unsigned room = ((sq_log2 < cq_log2) ? (1 << sq_log2) : (1 << cq_log2)) - 1;
+  while (count != 0) begin
+    int unsigned group = (count < room) ? count : room;
+    int unsigned frames_before = sink.frames();
+    logic [63:0] words[$][$];
+    for (int unsigned j = 0; j < group; j++) begin
+      logic [63:0] source[$];
+      job_t job = encode_job(source);
+      words.push_back(source);
+      post(job);
+    end
+    reap(group);
+    foreach (words[j]) begin
+      bit frame[$];
+      encode_frame(slots[0], words[j], outer_rows, 2, inner_rows, 1, TB_MARKER, frame);
+      check_frame(frames_before + j, frame, 1'b0, "encode after a ring size change");
+    end
+    count -= group;
+  end
+endtask
+
+// A ring size change moves no index, and jobs continue at the entries the indices name
+task automatic test_ring_resize();
+  slot_t cfg = make_slot(256, 1, 16'h3, 1);
+  job_t  job;
+
+  bring_up(cfg, 4, 2);
+  note("three jobs in a submission ring of 16 and a completion ring of 4");
+  run_encodes(3);
+  expect_ring_indices(3, 3, 3, 3, "after three jobs");
+
+  note("shrink the submission ring, grow the completion ring, then wrap both");
+  resize_rings(2, 3);
+  run_encodes(6);
+  expect_ring_indices(1, 1, 1, 1, "after six more jobs");
+
+  note("grow the submission ring past its old size, shrink the completion ring");
+  resize_rings(5, 2);
+  run_encodes(3);
+  expect_ring_indices(4, 4, 0, 0, "after three more jobs");
+
+  note("decode a generated frame on the resized rings");
+  start_rx(3);
+  job = decode_job(2);
+  expect_sync_fields(job, 1'b0);
+  post(job);
+  reap(1);
+  expect_ring_indices(5, 5, 1, 1, "after the decode");
+endtask
+
+// Try each ring setup register with a changed value, expecting PSLVERR and no change
+task automatic expect_ring_setup_refused(string what);
+  foreach (RING_SETUP_REGS[r]) begin
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    bit slverr;
+    reg_read(RING_SETUP_REGS[r], old_value);
+    apb.write(RING_SETUP_REGS[r], old_value ^ RING_SETUP_FLIPS[r], slverr);
+    reg_read(RING_SETUP_REGS[r], new_value);
+    if (!slverr || new_value != old_value)
+      fail($sformatf("%s: write to 0x%03h gave PSLVERR %0d and reads 0x%08h, expected PSLVERR and 0x%08h", what,
+                     RING_SETUP_REGS[r], slverr, new_value, old_value));
+  end
+  note($sformatf("%s: every ring setup write refused", what));
+endtask
+
+// Write each ring setup register with a changed value and back, expecting both accepted
+task automatic expect_ring_setup_accepted(string what);
+  foreach (RING_SETUP_REGS[r]) begin
+    logic [31:0] old_value;
+    reg_read(RING_SETUP_REGS[r], old_value);
+    reg_write(RING_SETUP_REGS[r], old_value ^ RING_SETUP_FLIPS[r]);
+    reg_expect(RING_SETUP_REGS[r], old_value ^ RING_SETUP_FLIPS[r], '1, what);
+    reg_write(RING_SETUP_REGS[r], old_value);
+    reg_expect(RING_SETUP_REGS[r], old_value, '1, what);
+  end
+  note($sformatf("%s: every ring setup write accepted", what));
+endtask
+
+// Ring setup is refused while a job is in flight with CTRL.ENABLE at 0
+task automatic test_ring_setup_busy();
+  slot_t cfg = make_slot(256, 1, 16'h3, 1);
+  logic [31:0] status;
+  job_t job;
+
+  bring_up(cfg);
+  expect_ring_setup_refused("idle with ENABLE at 1");
+
+  note("a DECODE job waits for its frame");
+  job = decode_job(2);
+  expect_sync_fields(job, 1'b0);
+  post(job);
+  wait_fetch(0);
+  wait_cycles(100);
+  expect_ring_setup_refused("job in flight with ENABLE at 1");
+
+  note("clear CTRL.ENABLE with the job in flight");
+  enable(1'b0, 1'b0);
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_BUSY]) fail($sformatf("STATUS 0x%08h without BUSY while the job waits for its frame", status));
+  expect_ring_setup_refused("job in flight with ENABLE at 0");
+
+  note("send frames, the job completes with ENABLE still 0");
+  setup_rx_generated(0);
+  for (int f = 0; f < 3; f++) push_random_frame(slot_n(0));
+  reg_write(REG_CTRL, CTRL_RX_ENABLE);
+  reap(1);
+  reg_poll(REG_STATUS, 32'h1, 32'h0, 10_000, "STATUS.BUSY after the completion");
+  expect_ring_setup_accepted("idle with ENABLE at 0");
+
+  note("ENABLE set again, then a second job on the same rings");
+  reg_write(REG_CTRL, CTRL_ENABLE | CTRL_RX_ENABLE);
+  expect_ring_setup_refused("idle with ENABLE at 1 after the job");
+  job = decode_job(2);
+  expect_sync_fields(job, 1'b0);
+  post(job);
+  reap(1);
+endtask
+
 task automatic run_iface_test(string name);
   case (name)
     "desc_reserved": test_desc_reserved();
+    "ring_resize": test_ring_resize();
+    "ring_setup_busy": test_ring_setup_busy();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
