@@ -78,9 +78,6 @@ Registers and interrupt
        response-driven step of the job engine by one cycle, and it was not done for this release. ``top_irq_mask``
        fails on both builds and is listed in ``dv/tests/known_failures.list``.
 
-   * - Some statements of the Interface specification have no check at the top level.
-     - ``STAT_OVERFLOWS`` and ``STAT_DESKEWS`` are checked only in the receive path and register file testbenches.
-
    * - ``top_table_commit_decode`` does not always tell which table its queued job should use.
      - The test reads ``TABLE_STATUS`` every third cycle. When the pending bits clear within the two cycles around the
        queued job's descriptor request (seen on the large build with seed 2), the job is checked only for its status

@@ -260,6 +260,13 @@ Test                        What it checks
                             ``CTRL.ENABLE`` is 1 with no job, while a DECODE job waits for its frame with ``ENABLE`` at
                             1 and at 0, and again after ``ENABLE`` is set once more. Once that job has completed with
                             ``ENABLE`` at 0 and ``STATUS.BUSY`` has cleared, every write is accepted
+``top_stat_counters``       Six frames and a seventh are sent with no job posted. The input must stop inside the third
+                            frame, and after each DECODE job frees a buffer it must stop once more, until the last
+                            frame has its buffer. ``STAT_OVERFLOWS`` must count each stop as it happens and equal the
+                            starts of a hold-back seen at the stream ports. Nine more frames follow with channel B
+                            slipped by three symbols, channel B inverted and channel A slipped by two symbols, each
+                            in its own frame, and ``STAT_DESKEWS`` must read 3, with no slip, inversion or loss
+                            counted and every frame decoded with offset 0
 ==========================  ===========================================================================================
 
 Fault injection

@@ -195,11 +195,125 @@ task automatic test_ring_setup_busy();
   reap(1);
 endtask
 
+// Quiet cycles that show the input has stopped
+localparam int unsigned SETTLE_CYCLES = 2000;
+
+// Starts of a hold-back at the stream ports: both channels valid and not taken, until a pair is taken
+bit hold_watch;
+bit holding;
+int unsigned hold_starts;
+
+// Count no hold before the first pair taken, because ready rises only after the CTRL write
+always @(posedge clk) begin
+  if (!rst_n || !hold_watch) begin
+    holding <= 1'b1;
+  end else if (s_a_tvalid && s_b_tvalid && !s_a_tready) begin
+    if (!holding) hold_starts++;
+    holding <= 1'b1;
+  end else if (s_a_tvalid && s_a_tready) begin
+    holding <= 1'b0;
+  end
+end
+
+// Wait until the sources have sent nothing for a while
+task automatic wait_input_settled();
+  int unsigned last_sent = src_a.sent;
+  int unsigned quiet = 0;
+  while (quiet < SETTLE_CYCLES) begin
+    @(posedge clk);
+    quiet = (src_a.sent == last_sent) ? quiet + 1 : 0;
+    last_sent = src_a.sent;
+  end
+endtask
+
+task automatic expect_counter(logic [11:0] address, int unsigned expected, string what);
+  reg_expect(address, 32'(expected), '1, what);
+endtask
+
+// STAT_OVERFLOWS with the frame buffers full, STAT_DESKEWS with one channel slipped or inverted at a time
+task automatic test_stat_counters();
+  slot_t cfg = make_slot(256, 1, 16'h3, 1);
+  int unsigned frame_len;
+  int unsigned frames = 6;
+  int unsigned holds = 0;
+  int unsigned decoded = 0;
+  job_t job;
+
+  bring_up(cfg);
+  enable(1'b1, 1'b0);
+  setup_rx_generated(0);
+  frame_len = MARKER_LEN + slot_n(0);
+
+  note("frames with no job posted: the third frame waits for a buffer");
+  for (int unsigned f = 0; f <= frames; f++) push_random_frame(slot_n(0));
+  hold_starts = 0;
+  hold_watch  = 1'b1;
+  enable(1'b1, 1'b1);
+
+  // Free one buffer at a time, each time after the input has stopped
+  forever begin
+    wait_input_settled();
+    if (src_a.pending() == 0) break;
+    holds++;
+    note($sformatf("input held with %0d symbols taken, hold %0d", src_a.sent, holds));
+    if (holds == 1 && (src_a.sent < 2 * frame_len || src_a.sent >= 3 * frame_len))
+      fail($sformatf("first hold after %0d symbols, expected inside the third frame (%0d to %0d)", src_a.sent,
+                     2 * frame_len, 3 * frame_len));
+    expect_counter(REG_STAT_OVERFLOWS, holds, "STAT_OVERFLOWS while the input is held");
+    if (hold_starts != holds) fail($sformatf("%0d holds seen at the ports, expected %0d", hold_starts, holds));
+    job = decode_job(2);
+    expect_sync_fields(job, 1'b0);
+    post(job);
+    reap(1);
+    decoded++;
+  end
+
+  // Every frame after the second waited once, the closing frame included
+  if (holds != frames - 1) fail($sformatf("%0d holds for %0d frames, expected %0d", holds, frames + 1, frames - 1));
+  for (int unsigned f = decoded; f < frames; f++) begin
+    job = decode_job(2);
+    expect_sync_fields(job, 1'b0);
+    post(job);
+  end
+  reap(frames - decoded);
+  expect_counter(REG_STAT_OVERFLOWS, holds, "STAT_OVERFLOWS after the frames");
+  expect_counter(REG_STAT_DESKEWS, 0, "STAT_DESKEWS with aligned channels");
+
+  // The next marker closes the open frame, so nine frames follow it here and the last stays open
+  note("deskew: channel B slipped, then inverted, then channel A slipped");
+  for (int unsigned f = 0; f < 9; f++) push_random_frame(slot_n(0));
+
+  // Repeat three symbols of channel B in frame 1, invert it from frame 3 on, drop two of channel A in frame 5
+  src_b.invert(3 * frame_len, src_b.queue.size());
+  src_b.slip(frame_len + 300, 3);
+  src_a.slip(5 * frame_len + 300, -2);
+  for (int unsigned f = 0; f < 9; f++) begin
+    job = decode_job(2);
+    expect_sync_fields(job, 1'b0);
+    post(job);
+  end
+  reap(9);
+  hold_watch = 1'b0;
+  expect_counter(REG_STAT_DESKEWS, 3, "STAT_DESKEWS after three single-channel changes");
+  expect_counter(REG_STAT_OVERFLOWS, hold_starts, "STAT_OVERFLOWS against the holds seen at the ports");
+  expect_counter(REG_STAT_SLIPS, 0, "STAT_SLIPS");
+  expect_counter(REG_STAT_INVERSIONS, 0, "STAT_INVERSIONS");
+  expect_counter(REG_STAT_LOSSES, 0, "STAT_LOSSES");
+  note($sformatf("%0d holds in all", hold_starts));
+
+  note("any write clears both counters");
+  reg_write(REG_STAT_OVERFLOWS, 32'h0);
+  reg_write(REG_STAT_DESKEWS, 32'h1);
+  expect_counter(REG_STAT_OVERFLOWS, 0, "STAT_OVERFLOWS after a write");
+  expect_counter(REG_STAT_DESKEWS, 0, "STAT_DESKEWS after a write");
+endtask
+
 task automatic run_iface_test(string name);
   case (name)
     "desc_reserved": test_desc_reserved();
     "ring_resize": test_ring_resize();
     "ring_setup_busy": test_ring_setup_busy();
+    "stat_counters": test_stat_counters();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

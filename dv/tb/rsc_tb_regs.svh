@@ -48,6 +48,7 @@ localparam logic [11:0] REG_STAT_LOSSES = 12'h42C;
 localparam logic [11:0] REG_STAT_INVERSIONS = 12'h430;
 localparam logic [11:0] REG_STAT_OVERFLOWS = 12'h434;
 localparam logic [11:0] REG_STAT_ITERATIONS = 12'h438;
+localparam logic [11:0] REG_STAT_DESKEWS = 12'h43C;
 localparam logic [11:0] REG_ERR_INFO = 12'h480;
 localparam logic [11:0] REG_ERR_TAG = 12'h484;
 localparam logic [11:0] REG_ERR_ADDR_LO = 12'h488;
