@@ -320,6 +320,41 @@ Test                            What it checks
                                 vector script fails when the two codes decode a frame alike
 ==============================  =========================================================================================
 
+Interface statements
+--------------------
+
+The tests below check statements of the Interface specification at the ports that no other top-level test reaches.
+They are in ``dv/tb/rsc_tb_iface_tests.svh``, and the model cases among them in ``dv/tb/rsc_tb_vectors.py``.
+
+==========================  ===========================================================================================
+Test                        What it checks
+==========================  ===========================================================================================
+``top_largest_k_<rate>``    A model case at the largest ``K`` of the legal block sizes table for the build, at rate
+                            2/3, 3/4 or 4/5 (8,188, 8,192 and 8,188 on the large build, 8,192, 8,192 and 8,191 on the
+                            small one), two job frames compared value by value as in ``top_rate_<rate>``. Rate 3/4
+                            uses the systematic (1, 5/7) outer code
+``top_desc_reserved``       The ``desc_reserved`` model case and two ENCODE jobs with every reserved descriptor bit
+                            (word 0 bits [15:10], [23:21] and [31:26], and word 3) set in alternate descriptors and
+                            random in the others. Every completion, decoded word and extrinsic must equal the model's,
+                            and every modulator frame the testbench encoder's
+``top_ring_resize``         Both rings are resized twice while empty, with ``CTRL.ENABLE`` at 0: the submission
+                            ring from 16 to 4 and then 32 entries, the completion ring from 4 to 8 and then 4. The four
+                            indices read the same before and after each change. ENCODE jobs then continue at the entry
+                            the indices name and wrap at the new size, each frame checked against the testbench
+                            encoder, and a DECODE job runs on the last sizes
+``top_ring_setup_busy``     Writes to the six ring base and size registers are refused (PSLVERR, value kept) while
+                            ``CTRL.ENABLE`` is 1 with no job, while a DECODE job waits for its frame with ``ENABLE`` at
+                            1 and at 0, and again after ``ENABLE`` is set once more. Once that job has completed with
+                            ``ENABLE`` at 0 and ``STATUS.BUSY`` has cleared, every write is accepted
+``top_stat_counters``       Six frames and a seventh are sent with no job posted. The input must stop inside the third
+                            frame, and after each DECODE job frees a buffer it must stop once more, until the last
+                            frame has its buffer. ``STAT_OVERFLOWS`` must count each stop as it happens and equal the
+                            starts of a hold-back seen at the stream ports. Nine more frames follow with channel B
+                            slipped by three symbols, channel B inverted and channel A slipped by two symbols, each
+                            in its own frame, and ``STAT_DESKEWS`` must read 3, with no slip, inversion or loss
+                            counted and every frame decoded with offset 0
+==========================  ===========================================================================================
+
 Fault injection
 ---------------
 
