@@ -2,6 +2,7 @@
 """Mutant draw."""
 
 import argparse
+import fnmatch
 import hashlib
 import os
 import re
@@ -76,10 +77,12 @@ def apply_operator(name, pattern, replacement, code):
     return code[:match.start()] + match.expand(replacement) + code[match.end():]
 
 
-def unit_files():
+def unit_files(pattern="*"):
     files = []
     for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
         if not name.endswith(".sv") or name == "rsc_pkg.sv":
+            continue
+        if not fnmatch.fnmatch(name, pattern):
             continue
         if name.endswith("_if.sv") or name.endswith("_chk.sv"):
             continue
@@ -87,10 +90,10 @@ def unit_files():
     return files
 
 
-def candidate_lines():
+def candidate_lines(pattern="*"):
     """Mutable lines of every unit, skipping simulation-only blocks."""
     candidates = []
-    for path in unit_files():
+    for path in unit_files(pattern):
         with open(os.path.join(ROOT, path)) as handle:
             lines = handle.read().splitlines()
         hidden = 0
@@ -163,16 +166,18 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30, help="rows to add, half control logic")
     parser.add_argument("--seed", default="rsc-mutants-1")
+    parser.add_argument("--files", default="*",
+                        help="draw only from RTL files whose name matches this pattern")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, write nothing")
     args = parser.parse_args()
 
     rows = read_table()
     taken = {(row["file"], row["old"].strip()) for row in rows}
     unit_tests = read_unit_tests()
-    candidates = [c for c in candidate_lines() if (c[0], c[2].strip()) not in taken]
+    candidates = [c for c in candidate_lines(args.files) if (c[0], c[2].strip()) not in taken]
     control = [f"{path}:{number}" for path, number, text in candidates if is_control(text)]
     datapath = [f"{path}:{number}" for path, number, text in candidates if not is_control(text)]
-    print(f"draw: {len(unit_files())} units, {len(control)} control and {len(datapath)} datapath "
+    print(f"draw: {len(unit_files(args.files))} units, {len(control)} control and {len(datapath)} datapath "
           f"lines free, {len(rows)} rows in the table")
 
     # Draw half from each pool, seeded by the table size so that a later draw differs
