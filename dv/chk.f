@@ -13,12 +13,12 @@ dv/rx/rsc_llr_store_chk.sv
 dv/siso/rsc_metric_manager_chk.sv
 dv/siso/rsc_siso_chk.sv
 dv/map/rsc_map_engine_chk.sv
-dv/map/rsc_map_recursion_chk.sv
 dv/map/rsc_map_llr_chk.sv
 dv/enc/rsc_encoder_chk.sv
 dv/formal/rsc_qpp_gen_fchk.sv
 dv/formal/rsc_metric_manager_fchk.sv
 dv/formal/rsc_job_engine_fchk.sv
+dv/formal/rsc_map_recursion_fchk.sv
 dv/cover/rsc_axi_mgr_cov.sv
 dv/cover/rsc_decoder_cov.sv
 dv/cover/rsc_encoder_cov.sv

@@ -2,7 +2,7 @@
 
 OUT ?= build
 FORMAL_OUT ?= $(OUT)/formal
-FORMAL_JOBS := qpp metric job
+FORMAL_JOBS := qpp metric map job
 FORMAL_SVA_OUT ?= $(FORMAL_OUT)/sva
 
 .PHONY: formal formal-sva
@@ -35,6 +35,7 @@ formal:
 # Compile unit testbenches with the checkers bound and run one test of each
 FORMAL_SVA_TESTS := rsc_qpp_tb:dv/dp/qpp_tb.f: \
 	rsc_siso_tb:dv/siso/siso_tb.f:+smoke:+reset:+idle=30 \
+	rsc_map_tb:dv/map/map_tb.f:+suite=kill:+idle=20 \
 	rsc_ctrl_tb:dv/ctrl/ctrl_tb.f:+test=basic,desc_checks,slot_latch,cq_full \
 	rsc_ctrl_tb:dv/ctrl/ctrl_tb.f:+test=abort,bus_errors,slow_cpl,parity,bound
 

@@ -1,6 +1,6 @@
-// Max-log-MAP recursion checker
+// Max-log-MAP recursion normalization checks
 
-module rsc_map_recursion_chk
+module rsc_map_recursion_fchk
   import rsc_pkg::*;
 (
     input logic clk,
@@ -29,6 +29,7 @@ module rsc_map_recursion_chk
   logic [MAP_REACH_W-1:0] steps;
   logic [MAP_REACH_W-1:0] steps_before;
   logic [MAP_REACH_W-1:0] settle;
+  logic [PM_W:0] bound;
   logic settled_before;
   logic settled_after;
 
@@ -44,6 +45,7 @@ module rsc_map_recursion_chk
   end
 
   assign settle = (nu < NU_W'(2)) ? MAP_REACH_W'(2) : MAP_REACH_W'(nu);
+  assign bound = (PM_W + 1)'(BRANCH_MAX) * (PM_W + 1)'(settle);
   assign settled_before = steps_before >= settle;
   assign settled_after = steps >= settle;
 
@@ -66,40 +68,66 @@ module rsc_map_recursion_chk
   end
 
   // Check the step count that the flags of the LLR stage are taken from
+`ifdef FORMAL
+  f_reach_count :
+  assert property (@(posedge clk) !rst_n || !acs_done || reach == steps);
+`else
   a_reach_count :
   assert property (@(posedge clk) disable iff (!rst_n) acs_done |-> reach == steps)
   else $error("reach %0d after %0d steps from a known state", reach, steps);
+`endif
 
   for (genvar q = 0; q < M_MAX; q++) begin : g_state
-    // Check that normalization keeps every difference to state 0
+    logic difference_kept;
+    logic no_borrow;
+    logic exact_survivor;
+    logic in_range;
+
+    // Compare against state 0, which every trellis has
+    assign difference_kept = wide_t'(next_metric[q]) - wide_t'(next_metric[0]) ==
+        wide_t'(survivor[q]) - wide_t'(survivor[0]);
+    assign no_borrow = survivor[q] >= mu;
+    assign exact_survivor = !(candidate_sum[q][0][PM_W] && candidate_sum[q][1][PM_W]);
+    assign in_range = (PM_W + 1)'(metric[q]) <= bound;
+
+`ifdef FORMAL
+    f_no_borrow :
+    assert property (@(posedge clk) !rst_n || !acs_valid || !active[q] || no_borrow);
+
+    f_difference_kept :
+    assert property (@(posedge clk) !rst_n || !acs_valid || !active[q] || difference_kept);
+
+    f_exact_survivor :
+    assert property (@(posedge clk)
+        !rst_n || !acs_valid || !settled_before || !active[q] || exact_survivor);
+
+    f_metric_in_range :
+    assert property (@(posedge clk)
+        !rst_n || !acs_done || !settled_after || !active[q] || in_range);
+`else
+    a_no_borrow :
+    assert property (@(posedge clk) disable iff (!rst_n) acs_valid && active[q] |-> no_borrow)
+    else $error("state %0d survivor %0d below the minimum %0d", q, survivor[q], mu);
+
     a_difference_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      acs_valid && active[q] |->
-        wide_t'(survivor[q]) - wide_t'(survivor[0]) ==
-        wide_t'(next_metric[q]) - wide_t'(next_metric[0]))
+    assert property (@(posedge clk) disable iff (!rst_n) acs_valid && active[q] |-> difference_kept)
     else $error("normalization changed the metric difference of state %0d", q);
 
-    a_no_borrow :
+    a_exact_survivor :
     assert property (@(posedge clk) disable iff (!rst_n)
-      acs_valid && active[q] |-> survivor[q] >= mu)
-    else $error("normalization borrowed at state %0d", q);
+        acs_valid && settled_before && active[q] |-> exact_survivor)
+    else $error("state %0d survivor saturated after %0d steps", q, steps_before);
 
-    // Check the settled bound and the survivor saturation
-    a_metric_bound :
+    a_metric_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      acs_done && settled_after && active[q] |-> 32'(metric[q]) <= BRANCH_MAX * 32'(settle))
-    else $error("metric %0d of state %0d above the bound", metric[q], q);
-
-    a_no_saturation :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      acs_valid && settled_before && active[q] |->
-        !(candidate_sum[q][0][PM_W] && candidate_sum[q][1][PM_W]))
-    else $error("survivor of state %0d saturated", q);
+        acs_done && settled_after && active[q] |-> in_range)
+    else $error("state %0d metric %0d above %0d", q, metric[q], bound);
+`endif
   end
 
 endmodule
 
-bind rsc_map_recursion rsc_map_recursion_chk u_map_recursion_chk (
+bind rsc_map_recursion rsc_map_recursion_fchk u_map_recursion_fchk (
     .clk           (clk),
     .rst_n         (rst_n),
     .nu            (nu),

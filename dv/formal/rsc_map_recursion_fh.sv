@@ -1,0 +1,176 @@
+// Max-log-MAP recursion formal harness
+
+module rsc_map_recursion_fh
+  import rsc_pkg::*;
+#(
+    parameter int unsigned NU_LOW   = 1,
+    parameter int unsigned NU_HIGH  = 2,
+    parameter bit          BACKWARD = 1'b1,
+    parameter bit          EQUAL    = 1'b1,
+    parameter bit          STATE0   = 1'b1,
+    parameter bit          HANDOVER = 1'b0
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             drop,
+    input siso_mode_e                       mode,
+    input logic       [ NU_W-1:0]           nu,
+    input logic       [M_MAX-1:0][1:0]      lab_m,
+    input logic       [M_MAX-1:0][1:0][1:0] lab_c,
+    input logic                             step_valid,
+    input logic                             step_init,
+    input map_start_e                       step_start,
+    input llr_t                             step_llr_a,
+    input llr_t                             step_llr_b,
+    input logic                             acquire_valid,
+    input logic                             acquire_init,
+    input map_start_e                       acquire_start,
+    input llr_t                             acquire_llr_a,
+    input llr_t                             acquire_llr_b
+);
+
+  localparam llr_t LLR_FORBIDDEN = llr_t'(-LLR_MAX - 1);
+
+  // Hold reset in the first clock
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // Change the trellis size only with no step in the recursions, as between two halves
+  logic [NU_W-1:0] nu_prev;
+  logic            nu_changed;
+  logic [     1:0] step_history;
+
+  assign nu_changed = started && nu != nu_prev;
+
+  always_ff @(posedge clk) begin
+    nu_prev <= nu;
+    step_history <= {step_history[0], step_valid || (HANDOVER && acquire_valid)};
+  end
+
+  always_comb begin
+    assume (nu >= NU_W'(NU_LOW) && nu <= NU_W'(NU_HIGH));
+    if (nu_changed) assume (!step_valid && !acquire_valid && step_history == '0);
+  end
+
+  // Keep branch LLRs inside +-31
+  always_comb begin
+    assume (step_llr_a != LLR_FORBIDDEN);
+    assume (step_llr_b != LLR_FORBIDDEN);
+    assume (acquire_llr_a != LLR_FORBIDDEN);
+    assume (acquire_llr_b != LLR_FORBIDDEN);
+  end
+
+  // Start every recursion with an initial step after reset and after a size change, from the
+  // start metrics of this task. A handover needs an acquisition that has written its first metrics.
+  logic step_need_init;
+  logic acquire_need_init;
+  logic acquire_init_acs;
+  logic acquired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || nu_changed) begin
+      step_need_init    <= 1'b1;
+      acquire_need_init <= 1'b1;
+      acquire_init_acs  <= 1'b0;
+      acquired          <= 1'b0;
+    end else begin
+      if (step_valid && step_init && !drop) step_need_init <= 1'b0;
+      if (acquire_valid && acquire_init && !drop) acquire_need_init <= 1'b0;
+      acquire_init_acs <= acquire_valid && acquire_init && !drop;
+      if (acquire_init_acs) acquired <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (step_valid && step_need_init) assume (step_init);
+    if (step_valid && step_init) begin
+      assume (step_start != MAP_START_EQUAL || EQUAL);
+      assume (step_start != MAP_START_STATE0 || STATE0);
+      assume (step_start != MAP_START_HANDOVER || (HANDOVER && (acquired || acquire_init_acs)));
+      assume (step_start != 2'd3);
+    end
+    if (acquire_valid && acquire_need_init) assume (acquire_init);
+    if (acquire_valid && acquire_init) begin
+      assume (acquire_start == MAP_START_EQUAL || acquire_start == MAP_START_STATE0);
+    end
+  end
+
+  // Acquire the handover metrics with a recursion of the same direction
+  pm_t [M_MAX-1:0] acquire_metric;
+  logic [MAP_REACH_W-1:0] acquire_reach;
+
+  if (HANDOVER) begin : g_acquire
+    logic unused_acs;
+    logic [MAP_LABELS-1:0][LLR_W-1:0] unused_cost;
+    pm_t [M_MAX-1:0] unused_read;
+    logic [MAP_REACH_W-1:0] unused_read_reach;
+
+    rsc_map_recursion #(
+        .BACKWARD(BACKWARD)
+    ) u_acquire (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .drop           (drop),
+        .mode           (mode),
+        .nu             (nu),
+        .lab_m          (lab_m),
+        .lab_c          (lab_c),
+        .step_valid     (acquire_valid),
+        .step_init      (acquire_init),
+        .step_start     (acquire_start),
+        .step_llr_a     (acquire_llr_a),
+        .step_llr_b     (acquire_llr_b),
+        .handover_metric('0),
+        .handover_reach ('0),
+        .acs_valid      (unused_acs),
+        .branch_cost    (unused_cost),
+        .read_metric    (unused_read),
+        .read_reach     (unused_read_reach),
+        .metric         (acquire_metric),
+        .reach          (acquire_reach)
+    );
+  end else begin : g_no_acquire
+    assign acquire_metric = '0;
+    assign acquire_reach  = '0;
+  end
+
+  logic acs_valid;
+  logic [MAP_LABELS-1:0][LLR_W-1:0] branch_cost;
+  pm_t [M_MAX-1:0] read_metric;
+  logic [MAP_REACH_W-1:0] read_reach;
+  pm_t [M_MAX-1:0] metric;
+  logic [MAP_REACH_W-1:0] reach;
+
+  rsc_map_recursion #(
+      .BACKWARD(BACKWARD)
+  ) u_recursion (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .drop           (drop),
+      .mode           (mode),
+      .nu             (nu),
+      .lab_m          (lab_m),
+      .lab_c          (lab_c),
+      .step_valid     (step_valid),
+      .step_init      (step_init),
+      .step_start     (step_start),
+      .step_llr_a     (step_llr_a),
+      .step_llr_b     (step_llr_b),
+      .handover_metric(acquire_metric),
+      .handover_reach (acquire_reach),
+      .acs_valid      (acs_valid),
+      .branch_cost    (branch_cost),
+      .read_metric    (read_metric),
+      .read_reach     (read_reach),
+      .metric         (metric),
+      .reach          (reach)
+  );
+
+endmodule
