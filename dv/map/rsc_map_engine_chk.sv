@@ -22,6 +22,9 @@ module rsc_map_engine_chk
     input logic acquire_valid,
     input logic forward_valid,
     input logic backward_valid,
+    input logic acquire_step,
+    input logic forward_step,
+    input logic backward_step,
     input logic [MAP_BANKS-1:0][MAP_BANK_W-1:0] bank_role,
     input logic forward_acs,
     input logic backward_acs,
@@ -135,6 +138,27 @@ module rsc_map_engine_chk
   a_result_timing :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == due[PIPELINE-1])
   else $error("result %0d where %0d was due", out_valid, due[PIPELINE-1]);
+
+  // Check that a recursion steps only two clocks after an advance and never after a drop, because
+  // a bubble stops every recursion and a kill or a new stream drops the earlier one at once
+  logic [2:1] advance_line;
+  logic drop_q;
+
+  always_ff @(posedge clk) begin
+    advance_line <= {advance_line[1], advance};
+    drop_q <= drop;
+  end
+
+  a_recursion_on_advance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acquire_step || forward_step || backward_step |-> advance_line[2] && !drop_q)
+  else
+    $error(
+        "recursion step (acquisition %0d, forward %0d, backward %0d) without an advance",
+        acquire_step,
+        forward_step,
+        backward_step
+    );
 
   // Check one access per window bank per clock, each in the role of its pass
   logic [PASSES-1:0] pass_access;
@@ -265,6 +289,9 @@ bind rsc_map_engine rsc_map_engine_chk u_map_engine_chk (
     .acquire_valid (acquire_valid),
     .forward_valid (forward_valid),
     .backward_valid(backward_valid),
+    .acquire_step  (acquire_pass.valid),
+    .forward_step  (forward_pass.valid),
+    .backward_step (backward_pass.valid),
     .bank_role     (bank_role),
     .forward_acs   (forward_acs),
     .backward_acs  (backward_acs),
