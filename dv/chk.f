@@ -25,6 +25,8 @@ dv/cover/rsc_encoder_cov.sv
 dv/cover/rsc_inner_sched_cov.sv
 dv/cover/rsc_iter_ctrl_cov.sv
 dv/cover/rsc_job_engine_cov.sv
+dv/cover/rsc_map_engine_cov.sv
+dv/cover/rsc_map_llr_cov.sv
 dv/cover/rsc_llr_store_cov.sv
 dv/cover/rsc_metric_manager_cov.sv
 dv/cover/rsc_siso_engine_cov.sv
