@@ -75,6 +75,27 @@ module rsc_decoder_cov
   c_crc_32 :
   cover property (@(posedge clk) disable iff (!rst_n) start && slot_cfg.crc_len == CRC_32);
 
+  // Algorithm switched between two decode jobs, either way
+  logic job_seen;
+  logic last_map;
+  logic start_map;
+
+  assign start_map = slot_cfg.algorithm == ALG_MAX_LOG_MAP;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_seen <= 1'b0;
+    end else if (start) begin
+      job_seen <= 1'b1;
+      last_map <= start_map;
+    end
+  end
+
+  c_alg_to_map :
+  cover property (@(posedge clk) disable iff (!rst_n) start && job_seen && !last_map && start_map);
+  c_alg_to_sova :
+  cover property (@(posedge clk) disable iff (!rst_n) start && job_seen && last_map && !start_map);
+
   // Tail bits in the last segment's warm-up
   c_tail_in_warm_up :
   cover property (@(posedge clk) disable iff (!rst_n) tail_in_warm_up);
