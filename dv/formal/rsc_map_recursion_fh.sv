@@ -102,75 +102,60 @@ module rsc_map_recursion_fh
     end
   end
 
-  // Acquire the handover metrics with a recursion of the same direction
-  pm_t [M_MAX-1:0] acquire_metric;
-  logic [MAP_REACH_W-1:0] acquire_reach;
+  // Run the acquisition (0) and the recursion under test (1), which takes the acquired metrics as
+  // its handover. Both have the same direction.
+  localparam int unsigned ACQUIRE = 0;
+  localparam int unsigned TESTED = 1;
 
-  if (HANDOVER) begin : g_acquire
-    logic unused_acs;
-    logic [MAP_LABELS-1:0][LLR_W-1:0] unused_cost;
-    pm_t [M_MAX-1:0] unused_read;
-    logic [MAP_REACH_W-1:0] unused_read_reach;
+  logic [1:0] pass_valid;
+  logic [1:0] pass_init;
+  map_start_e [1:0] pass_start;
+  llr_t [1:0] pass_llr_a;
+  llr_t [1:0] pass_llr_b;
+  pm_t [1:0][M_MAX-1:0] pass_metric;
+  logic [1:0][MAP_REACH_W-1:0] pass_reach;
 
-    rsc_map_recursion #(
-        .BACKWARD(BACKWARD)
-    ) u_acquire (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .drop           (drop),
-        .mode           (mode),
-        .nu             (nu),
-        .lab_m          (lab_m),
-        .lab_c          (lab_c),
-        .step_valid     (acquire_valid),
-        .step_init      (acquire_init),
-        .step_start     (acquire_start),
-        .step_llr_a     (acquire_llr_a),
-        .step_llr_b     (acquire_llr_b),
-        .handover_metric('0),
-        .handover_reach ('0),
-        .acs_valid      (unused_acs),
-        .branch_cost    (unused_cost),
-        .read_metric    (unused_read),
-        .read_reach     (unused_read_reach),
-        .metric         (acquire_metric),
-        .reach          (acquire_reach)
-    );
-  end else begin : g_no_acquire
-    assign acquire_metric = '0;
-    assign acquire_reach  = '0;
+  assign pass_valid = {step_valid, acquire_valid};
+  assign pass_init  = {step_init, acquire_init};
+  assign pass_start = {step_start, acquire_start};
+  assign pass_llr_a = {step_llr_a, acquire_llr_a};
+  assign pass_llr_b = {step_llr_b, acquire_llr_b};
+
+  for (genvar r = 0; r < 2; r++) begin : g_recursion
+    if (r == TESTED || HANDOVER) begin : g_run
+      logic unused_acs;
+      logic [MAP_LABELS-1:0][LLR_W-1:0] unused_cost;
+      pm_t [M_MAX-1:0] unused_read;
+      logic [MAP_REACH_W-1:0] unused_read_reach;
+
+      rsc_map_recursion #(
+          .BACKWARD(BACKWARD)
+      ) u_recursion (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .drop           (drop),
+          .mode           (mode),
+          .nu             (nu),
+          .lab_m          (lab_m),
+          .lab_c          (lab_c),
+          .step_valid     (pass_valid[r]),
+          .step_init      (pass_init[r]),
+          .step_start     (pass_start[r]),
+          .step_llr_a     (pass_llr_a[r]),
+          .step_llr_b     (pass_llr_b[r]),
+          .handover_metric((r == TESTED) ? pass_metric[ACQUIRE] : '0),
+          .handover_reach ((r == TESTED) ? pass_reach[ACQUIRE] : '0),
+          .acs_valid      (unused_acs),
+          .branch_cost    (unused_cost),
+          .read_metric    (unused_read),
+          .read_reach     (unused_read_reach),
+          .metric         (pass_metric[r]),
+          .reach          (pass_reach[r])
+      );
+    end else begin : g_idle
+      assign pass_metric[r] = '0;
+      assign pass_reach[r]  = '0;
+    end
   end
-
-  logic acs_valid;
-  logic [MAP_LABELS-1:0][LLR_W-1:0] branch_cost;
-  pm_t [M_MAX-1:0] read_metric;
-  logic [MAP_REACH_W-1:0] read_reach;
-  pm_t [M_MAX-1:0] metric;
-  logic [MAP_REACH_W-1:0] reach;
-
-  rsc_map_recursion #(
-      .BACKWARD(BACKWARD)
-  ) u_recursion (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .drop           (drop),
-      .mode           (mode),
-      .nu             (nu),
-      .lab_m          (lab_m),
-      .lab_c          (lab_c),
-      .step_valid     (step_valid),
-      .step_init      (step_init),
-      .step_start     (step_start),
-      .step_llr_a     (step_llr_a),
-      .step_llr_b     (step_llr_b),
-      .handover_metric(acquire_metric),
-      .handover_reach (acquire_reach),
-      .acs_valid      (acs_valid),
-      .branch_cost    (branch_cost),
-      .read_metric    (read_metric),
-      .read_reach     (read_reach),
-      .metric         (metric),
-      .reach          (reach)
-  );
 
 endmodule
