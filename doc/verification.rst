@@ -174,7 +174,8 @@ completion, in order                     the previous completion write has its O
                                          completion with the job it expects in order, and ``rsc_job_engine_chk`` asserts that
                                          fetches never lead completions by more than one
 Normalization never changes a metric     ``a_difference_kept`` and ``a_no_borrow`` in ``rsc_metric_manager_chk``, which is bound
-difference                               to every metric manager of the SISO, datapath and top-level testbenches
+difference                               to every metric manager of the SISO, datapath and top-level testbenches, and in
+                                         ``rsc_map_recursion_fchk``, which is bound to every max-log-MAP recursion
 =======================================  ======================================================================================
 
 Corner cases
@@ -406,7 +407,8 @@ Cover module                            Points
 ``rsc_iter_ctrl_cov``                   every stop cause (CRC, stable decisions, iteration limit, stop request,
                                         parity, bus error), an abort in an inner half, an outer half and a packer pass
 ``rsc_decoder_cov``                     every rate, every CRC length, a parity error in every decoder memory, an outer
-                                        tail bit read at an inner position of the last segment's warm-up
+                                        tail bit read at an inner position of the last segment's warm-up, a decode
+                                        job with the other algorithm than the one before, both ways
 ``rsc_encoder_cov``                     a parity error in the encoder interleaver memory
 ``rsc_axi_mgr_cov``                     two read and two write bursts outstanding, an AXI error on a descriptor read,
                                         an encoder data read, a decoder data write and a completion write
@@ -416,7 +418,17 @@ Cover module                            Points
 ``rsc_inner_sched_cov``                 a segment whose owned channel values are all erasures
 ``rsc_metric_manager_cov``              a zero-difference tie after the first step of a window
 ``rsc_siso_engine_cov``                 both reliability rules, ``nu`` from 1 to 4 for the inner and the outer code
+``rsc_map_engine_cov``                  a last window of 1, of 2 to 31 and of 32 steps, a bubble in mid-period
+                                        while only the acquisition, the acquisition and the forward recursion, or
+                                        all three recursions run, the backward recursion starting from the
+                                        terminated end (state 0) and from the open end (equal metrics), an
+                                        acquisition starting from the stream's end and from equal metrics, a kill
+                                        and a new first step while the engine drains a stream
+``rsc_map_llr_cov``                     a zero-difference LLR
 ======================================  ==========================================================================
+
+The max-log-MAP points are hit by the tests of ``rsc_map_tb``. The decoder's two algorithm switch points are left to
+``top_map_alg_switch``, which commits the slot's algorithm back and forth between decode jobs.
 
 The tests in ``dv/tb/rsc_tb_cover_tests.svh`` exist for points that the other tests leave unhit on one build or both.
 Expected values come from the model and from the Interface specification.
@@ -441,7 +453,7 @@ Test                        What it does
 Formal proofs
 -------------
 
-``make formal`` proves three properties with SymbiYosys at small sizes, and the Formal verification guide gives their
+``make formal`` proves four properties with SymbiYosys at small sizes, and the Formal verification guide gives their
 harnesses, sizes and limits. Every proof uses ``abc pdr`` and holds without a depth bound. Each property is also written
 as concurrent SVA in a checker that ``dv/chk.f`` binds into every simulation of its unit.
 
@@ -450,6 +462,8 @@ Property                            Unit                      Sizes
 ==================================  ========================  =====================================================
 bank conflict-freedom               ``rsc_qpp_gen``           S of 2, 4 and 8, N from 16 to 56
 normalization safety                ``rsc_metric_manager``    B = 8, trellises of 2 and 4 states
+normalization safety                ``rsc_map_recursion``     B = 8, trellises of 2 and 4 states, backward from equal,
+                                                              state-0 and handed-over metrics, forward
 completion progress and order       ``rsc_job_engine``        rings of 2 and 4 entries, memory answering within 2
                                                               cycles
 ==================================  ========================  =====================================================
@@ -457,12 +471,32 @@ completion progress and order       ``rsc_job_engine``        rings of 2 and 4 e
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults drawn by ``dv/mutants/draw_mutants.py`` across the units,
+``dv/mutants/mutants.tsv`` holds 36 one-line RTL faults drawn by ``dv/mutants/draw_mutants.py`` across the units,
 each with its old text, its new text and the test that must catch it. ``make mutants`` applies each row to a copy of
 the RTL and runs that test. A mutant is killed only by a check of the
 test or by its cycle watchdog. A survivor must be proved equivalent with eqy (``dv/mutants/equivalent.tsv`` names the
 proof) or be one of at most two waived with a reason in ``dv/mutants/waivers.tsv``. The README's Results table gives the
 latest run.
+
+The draw takes half of its rows from control logic, and ``--files`` keeps it to the RTL files whose names match a
+pattern. Rows m033 to m038 were drawn with ``--count 6 --files 'rsc_map_*.sv'`` across the max-log-MAP engine, three
+in control logic, and each runs the test that ``dv/mutants/unit_tests.tsv`` names for its unit. All six were run with
+``python3 dv/mutants/run_mutants.py --ids m033,m034,m035,m036,m037,m038`` on the small build and killed:
+
+====  =====================  ============================================  ==============  ==========================
+Row   Unit                   Fault                                         Test            Killed by
+====  =====================  ============================================  ==============  ==========================
+m033  ``rsc_map_recursion``  metrics stored in the clocks without a step   ``map_codes``   ``a_reach_count``
+m034  ``rsc_map_engine``     delivery validity taken at the mirrored step  ``map_kill``    ``a_result_timing``
+m035  ``rsc_map_engine``     acquisition step in the clock after a drop    ``map_kill``    ``a_recursion_on_advance``
+m036  ``rsc_map_recursion``  wrong source states below 16 states           ``map_codes``   ``a_difference_kept``
+m037  ``rsc_map_llr``        last LLR minimum cut off                      ``map_corner``  ``a_flagged_edge_loses``
+m038  ``rsc_map_engine``     stream length taken in clocks without a step  ``map_kill``    ``a_result_timing``
+====  =====================  ============================================  ==============  ==========================
+
+m035 first survived ``map_kill``, because the extra acquisition step only disturbs metrics that the next acquisition
+starts afresh before any handover. It is killed by ``a_recursion_on_advance`` in ``rsc_map_engine_chk``, added for it, which asserts the
+Decoding algorithm's rule that a recursion steps only when the engine advances and never after a drop.
 
 Concurrent requests
 -------------------
