@@ -226,6 +226,10 @@ Implementation and sign-off
        takes it from control logic, so their replacements m031 and m032 put control logic two faults above half. The
        six rows of the max-log-MAP engine (m033 to m038) are half in control logic. Rows leave the table only when
        they do not build or their line is gone.
+   * - Mutant m021 no longer finds its line, so ``make mutants`` reports it as ``line gone`` and fails.
+     - The lane now feeds the SOVA and the max-log-MAP engine from one selected step, and the flush select that m021
+       changes moved into that feed. Because its line is gone, the row may leave the table and a new draw may replace
+       it. Neither was done when the max-log-MAP rows were drawn.
    * - The commands for the curves of the general inner code (Implementation, section Reference model curves) do not
        give the worker count of their runs.
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point
