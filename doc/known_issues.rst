@@ -216,15 +216,12 @@ Implementation and sign-off
    * - The output packer passes only with its third run's settings.
      - Its first two runs, at a placement density of 0.6, did not finish detailed routing. The third, at 0.4 and with
        more of Metal2 and Metal3 left free in global routing, passes (Implementation, section Layout).
-   * - The mutant table holds 20 faults in control logic and 16 in other logic.
+   * - The mutant table holds 20 faults in control logic and 15 in other logic.
      - Rows m016 and m030 were in other logic and left the table when their lines were gone. A draw of a single row
        takes it from control logic, so their replacements m031 and m032 put control logic two faults above half. The
-       six rows of the max-log-MAP engine (m033 to m038) are half in control logic. Rows leave the table only when
-       they do not build or their line is gone.
-   * - Mutant m021 no longer finds its line, so ``make mutants`` reports it as ``line gone`` and fails.
-     - The lane now feeds the SOVA and the max-log-MAP engine from one selected step, and the flush select that m021
-       changes moved into that feed. Because its line is gone, the row may leave the table and a new draw may replace
-       it. Neither was done when the max-log-MAP rows were drawn.
+       six rows of the max-log-MAP engine (m033 to m038) are half in control logic. Row m021, in other logic, left
+       the table when the lane's flush select that it changed moved into the feed of the two engines. Rows leave the
+       table only when they do not build or their line is gone.
    * - The commands for the curves of the general inner code (Implementation, section Reference model curves) do not
        give the worker count of their runs.
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point

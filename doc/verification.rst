@@ -509,7 +509,7 @@ completion progress and order       ``rsc_job_engine``        rings of 2 and 4 e
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 36 one-line RTL faults drawn by ``dv/mutants/draw_mutants.py`` across the units,
+``dv/mutants/mutants.tsv`` holds 35 one-line RTL faults drawn by ``dv/mutants/draw_mutants.py`` across the units,
 each with its old text, its new text and the test that must catch it. ``make mutants`` applies each row to a copy of
 the RTL and runs that test. A mutant is killed only by a check of the
 test or by its cycle watchdog. A survivor must be proved equivalent with eqy (``dv/mutants/equivalent.tsv`` names the

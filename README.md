@@ -63,7 +63,7 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | at most the damaged frame lost and relock at the next marker in 99 % of trials, at the Eb/N0 of the model's BER of 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Bounded recovery, cycles from an abort, AXI error response or parity error to the completion write and the next descriptor fetch | completion written and ready again within 256 cycles | at most 176 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests on an earlier tree | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity` |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 426 of 426 proved, unbounded | `make formal` |
-| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 36 faults, 20 in control logic and 16 in other logic. m001 to m032 in the last full run: 27 killed, 1 proved equivalent with eqy, 2 waived with a reason. m033 to m038 (max-log-MAP engine): 6 killed | `make mutants`, and `python3 dv/mutants/run_mutants.py --ids m033,m034,m035,m036,m037,m038` for the last six |
+| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 35 faults, 20 in control logic and 15 in other logic. m001 to m032 in the last full run: 26 killed (m021, also killed there, has left the table), 1 proved equivalent with eqy, 2 waived with a reason. m033 to m038 (max-log-MAP engine): 6 killed | `make mutants`, and `python3 dv/mutants/run_mutants.py --ids m033,m034,m035,m036,m037,m038` for the last six |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | large build 6.487 ns, small build 5.136 ns, no failing path in either, on earlier trees | `make synth BUILD=large`, `make synth BUILD=small` |
 | Area, standard cells before buffering and SRAM macros | none set | large build 1,178,242 cells (16.35 mm^2) and 66 macros (3.82 mm^2), small build 367,876 cells (5.30 mm^2) and 22 macros (2.93 mm^2), on earlier trees | `make synth BUILD=large`, `make synth BUILD=small` |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 99.0 % of lines (3,314 of 3,347), 98.3 % of branches (1,827 of 1,859), small 99.1 % of lines (3,317 of 3,347), 98.3 % of branches (1,827 of 1,859), 83 of the 83 cover points then listed hit on each build. Of the 15 points added for max-log-MAP, the 13 of the engine were hit by the `map_*` tests on the small build with coverage, and the two algorithm switch points of the decoder are left to `top_map_alg_switch` | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage`, and for the max-log-MAP points `make test BUILD=small TEST=map_codes,map_bubbles,map_lengths,map_long,map_corner,map_kill,map_reset COVERAGE=1` with `python3 scripts/coverage.py --build small` |
