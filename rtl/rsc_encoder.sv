@@ -53,6 +53,8 @@ module rsc_encoder
   logic       [AXI_ADDR_W-1:0] bus_err_addr;
 
   // Outer code
+  logic                        outer_start;
+  crc_len_e                    outer_crc_len;
   logic                        outer_kill;
   logic                        outer_done;
   logic                        wr_req;
@@ -60,6 +62,9 @@ module rsc_encoder
   logic       [ILV_WORD_W-1:0] wr_data;
 
   // Inner code
+  logic       [       N_W-1:0] inner_n;
+  logic       [       N_W-1:0] inner_delta0;
+  logic       [       N_W-1:0] inner_dd;
   logic                        inner_start;
   logic                        inner_kill;
   logic                        inner_done;
@@ -107,6 +112,30 @@ module rsc_encoder
       .bus_err_addr(bus_err_addr)
   );
 
+  // Start the outer code a clock after the job, with the CRC length registered. From the ports,
+  // the start and the length would run through the CRC column sum in the port budget. The first
+  // data word comes at least two clocks after the start, so the delay is never seen.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outer_start   <= 1'b0;
+      outer_crc_len <= CRC_NONE;
+    end else begin
+      outer_start <= job.start;
+      if (job.start) begin
+        outer_crc_len <= job.slot_cfg.crc_len;
+      end
+    end
+  end
+
+  // Register the permutation fields, which the inner code adds and compares every step
+  always_ff @(posedge clk) begin
+    if (job.start) begin
+      inner_n      <= job.slot_der.n;
+      inner_delta0 <= job.slot_der.enc_delta0;
+      inner_dd     <= job.slot_der.enc_dd;
+    end
+  end
+
   assign outer_kill = job.stop || bus_err;
 
   rsc_enc_outer #(
@@ -115,10 +144,10 @@ module rsc_encoder
   ) u_outer (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (job.start),
+      .start       (outer_start),
       .kill        (outer_kill),
       .data_bits   (data_bits),
-      .crc_len     (job.slot_cfg.crc_len),
+      .crc_len     (outer_crc_len),
       .crc_cols    (job.crc_cols),
       .punct_period(job.slot_cfg.punct_period),
       .punct_mask  (job.slot_cfg.punct_mask),
@@ -164,9 +193,9 @@ module rsc_encoder
       .rst_n        (rst_n),
       .start        (inner_start),
       .kill         (inner_kill),
-      .n            (job.slot_der.n),
-      .delta0       (job.slot_der.enc_delta0),
-      .dd           (job.slot_der.enc_dd),
+      .n            (inner_n),
+      .delta0       (inner_delta0),
+      .dd           (inner_dd),
       .trellis      (job.trellis_inner),
       .marker       (marker_q),
       .rd_req       (rd_req),
