@@ -124,14 +124,10 @@ HOLD_SLACK_MARGIN_rsc_encoder_pnr = 0.3
 DIE_SIDE_rsc_iter_ctrl_pnr = 1700
 
 # The large build's decision memory (rsc_dec_mem at S = 8) has 16 macros of 784 um by 64 um in
-# two columns of four facing pairs, which need a 1,800 um die.
-DIE_SIDE_rsc_dec_mem = 1800
-
-# Its global routing ended with two Metal3 overflows where the pin rows of two macros meet the column edge, so it
-# goes on to detailed routing, which must clear them.
-ifeq ($(DESIGN_NAME),rsc_dec_mem)
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
-endif
+# two columns of four facing pairs. The macros block every layer up to Metal4 that runs vertically,
+# so all wires between the channels run in the 236 um spine and the 75 um margins, which take a
+# 2,000 um die.
+DIE_SIDE_rsc_dec_mem = 2000
 
 # The job engine's 5,575 port bits would need a 1,270 um die two tracks apart, so they sit one
 # track apart on Metal2 and Metal3, which needs about 640 um. Its cells then set the die: the

@@ -5,12 +5,14 @@ source [file join [file dirname [file normalize [info script]]] .. strap_clear.t
 
 # Macro grid
 # Each buffer is a column of its eight banks. Banks 2k and 2k + 1 face each other with their pins
-# across a channel of cells, and the pairs sit back to back.
+# across a channel of cells, and the pairs sit back to back. The macros block Metal2 and Metal3
+# and nearly all of Metal4, so every vertical wire between the channels runs in the margins and
+# the spine between the columns.
 set macro_width 784.48
 set macro_height 64.36
-set margin 30.0
-set spine 40.0
-set channel 120.0
+set margin 60.0
+set spine 220.0
+set channel 200.0
 set back_gap 20.0
 
 set block [ord::get_db_block]
@@ -43,5 +45,14 @@ foreach buffer {0 1} {
     set name [format {g_buffer\[%d\].g_bank\[%d\].u_ram.g_array.u_array} $buffer $bank]
     append name {.g_row\[0\].g_col\[0\].u_cell.g_macro.u_macro}
     place_macro -macro_name $name -location [list [lindex $column_x $buffer] $y] -orientation $orient
+  }
+}
+
+# Keep cells out of the gaps between the backs of two pairs, which no wire can leave vertically
+foreach x $column_x {
+  for {set pair 0} {$pair < 3} {incr pair} {
+    set gap_y [expr {$bottom + $pair * ($pair_height + $back_gap) + $pair_height}]
+    odb::dbBlockage_create $block [expr {round($x * $dbu)}] [expr {round($gap_y * $dbu)}] \
+      [expr {round(($x + $macro_width) * $dbu)}] [expr {round(($gap_y + $back_gap) * $dbu)}]
   }
 }
