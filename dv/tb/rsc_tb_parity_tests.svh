@@ -115,13 +115,24 @@ function automatic stored_bit_t ext_bit(mem_id_e memory, int unsigned n, bit par
   return stored_bit(memory, 0, n / w, offset / 2, position);
 endfunction
 
-// E_o2i index whose first read comes at or after the given step, the earliest such
+// First read of either lane of the E_o2i word that holds index n
+function automatic int unsigned o2i_word_first_step(int unsigned n);
+  int unsigned w = slot_n(0) / S;
+  int unsigned first = o2i_first_step(n);
+  int unsigned partner = (n % w) ^ 1;
+  if (partner < w && o2i_first_step(n - n % w + partner) < first) return o2i_first_step(n - n % w + partner);
+  return first;
+endfunction
+
+// E_o2i index whose first read comes at or after the given step, the earliest such. The other lane of its word must
+// not be read earlier, because that read does not check this lane.
 function automatic int unsigned pick_o2i_value(int unsigned step);
   int unsigned n = slot_n(0);
   int unsigned best = 0;
   int unsigned best_step = '1;
   for (int unsigned index = 0; index < n; index++) begin
     int unsigned first = o2i_first_step(index);
+    if (o2i_word_first_step(index) < first) continue;
     if (first >= step && first < best_step) begin
       best = index;
       best_step = first;
@@ -270,7 +281,7 @@ endtask
 
 // DECODE job with the given stored bits flipped at a half boundary, then a clean decode checked against the model
 task automatic decode_fault(string what, decode_point_e point, int unsigned iteration, stored_bit_t targets[$],
-                            logic [63:0] address, bit check_bound);
+                            logic [63:0] address);
   mem_id_e memory = targets[0].memory;
   job_t job;
   int unsigned serial = jobs.size();
@@ -302,10 +313,9 @@ task automatic decode_fault(string what, decode_point_e point, int unsigned iter
   end
   apply_flips();
 
-  // The bound is measured from the flip, which comes before the failing read
   wait_done(serial);
   wait_fetch(serial + 1);
-  if (check_bound) check_recovery(what, flip_cycle, serial);
+  check_recovery(what, failing_read_cycle(what, flip_cycle), serial);
   wait_done(serial + 1);
   model_words(last_trace_folder(), CLEAN_MAX_ITER, slots[0].k, words);
   jobs[serial+1].data = words;
@@ -317,8 +327,7 @@ task automatic decode_fault(string what, decode_point_e point, int unsigned iter
 endtask
 
 // ENCODE job with the given interleaver words flipped after the marker, then a clean encode
-task automatic encode_fault(string what, stored_bit_t targets[$], int unsigned first_read, logic [63:0] address,
-                            bit check_bound);
+task automatic encode_fault(string what, stored_bit_t targets[$], int unsigned first_read, logic [63:0] address);
   job_t job;
   logic [63:0] words[$];
   logic [63:0] clean_words[$];
@@ -360,7 +369,7 @@ task automatic encode_fault(string what, stored_bit_t targets[$], int unsigned f
 
   wait_done(serial);
   wait_fetch(serial + 1);
-  if (check_bound) check_recovery(what, flip_cycle, serial);
+  check_recovery(what, failing_read_cycle(what, flip_cycle), serial);
   reap(2);
   check_parity_entry(what, serial, MEM_ENC_ILV, address);
 
@@ -415,7 +424,7 @@ task automatic test_parity_memories();
                         parity_bit ? FRAME_PARITY_BIT : $urandom_range(LLR_W - 1));
     targets = {target};
     decode_fault($sformatf("frame buffer %s bit", bit_kind(parity_bit)), POINT_INNER, iteration, targets,
-                 target_address(target), 1'b1);
+                 target_address(target));
   end
 
   // E_o2i, written by the outer half and read by the next inner half
@@ -425,7 +434,7 @@ task automatic test_parity_memories();
     targets = {target};
     note($sformatf("E_o2i index %0d, first read %0d steps into the inner half", n, o2i_first_step(n)));
     decode_fault($sformatf("E_o2i %s bit", bit_kind(parity_bit)), POINT_INNER, 2 + parity_bit, targets,
-                 target_address(target), 1'b1);
+                 target_address(target));
   end
 
   // E_i2o, written by the inner half and read by the outer half of the same iteration
@@ -435,7 +444,7 @@ task automatic test_parity_memories();
     target = ext_bit(MEM_EXT_I2O, n, parity_bit);
     targets = {target};
     decode_fault($sformatf("E_i2o %s bit", bit_kind(parity_bit)), POINT_OUTER, 1 + parity_bit, targets,
-                 target_address(target), 1'b1);
+                 target_address(target));
   end
 
   // Decision memory, read by the output packer after each outer half, iteration i using buffer i mod 2
@@ -446,7 +455,7 @@ task automatic test_parity_memories();
                         $urandom_range(DEC_WORD_W - 1));
     targets = {target};
     decode_fault($sformatf("decision buffer %0d %s bit", iteration % 2, bit_kind(parity_bit)), POINT_PASS,
-                 iteration, targets, target_address(target), 1'b1);
+                 iteration, targets, target_address(target));
   end
 
   // Encoder interleaver, filled from the source data and read in interleaved order
@@ -463,7 +472,7 @@ task automatic test_parity_memories();
     target = stored_bit(MEM_ENC_ILV, 0, 0, word, parity_bit ? ILV_PARITY_BIT : $urandom_range(ILV_BITS - 1));
     targets = {target};
     encode_fault($sformatf("encoder interleaver %s bit", bit_kind(parity_bit)), targets, first,
-                 target_address(target), 1'b1);
+                 target_address(target));
   end
 
   note("a decode after the parity errors");
@@ -502,21 +511,21 @@ task automatic test_parity_first_address();
   early = stored_bit(MEM_FRAME, buffer, low, FRAME_EARLY_OFFSET, $urandom_range(LLR_W));
   late = stored_bit(MEM_FRAME, buffer, high, FRAME_EARLY_OFFSET, $urandom_range(LLR_W));
   targets = {late, early};
-  decode_fault("frame buffer, two banks at one offset", POINT_INNER, 1, targets, target_address(early), 1'b0);
+  decode_fault("frame buffer, two banks at one offset", POINT_INNER, 1, targets, target_address(early));
   buffer = frames_used % 2;
   early = stored_bit(MEM_FRAME, buffer, high, FRAME_EARLY_OFFSET, $urandom_range(LLR_W));
   late = stored_bit(MEM_FRAME, buffer, low, FRAME_LATE_OFFSET, $urandom_range(LLR_W));
   targets = {late, early};
-  decode_fault("frame buffer, a higher bank at an earlier offset", POINT_INNER, 1, targets, target_address(early),
-               1'b0);
+  decode_fault("frame buffer, a higher bank at an earlier offset", POINT_INNER, 1, targets, target_address(early));
 
   // E_o2i: the value read first lies in a word of higher address than the one read later
   found = 1'b0;
   for (int unsigned index = 0; index < slot_n(0) && !found; index++) begin
     int unsigned step = o2i_first_step(index);
-    if (step < EXT_READ_STEP || step >= EXT_READ_STEP + 4 * EXT_READ_GAP) continue;
+    if (step < EXT_READ_STEP || step >= EXT_READ_STEP + 4 * EXT_READ_GAP || o2i_word_first_step(index) < step)
+      continue;
     for (int unsigned other = 0; other < slot_n(0) && !found; other++) begin
-      int unsigned later = o2i_first_step(other);
+      int unsigned later = o2i_word_first_step(other);
       if (later >= step + EXT_READ_GAP && later < step + 4 * EXT_READ_GAP &&
           target_address(ext_bit(MEM_EXT_O2I, other, 1'b1)) < target_address(ext_bit(MEM_EXT_O2I, index, 1'b1))) begin
         early_index = index;
@@ -533,22 +542,21 @@ task automatic test_parity_first_address();
     note($sformatf("E_o2i indices %0d and %0d, first read %0d and %0d steps into the inner half", early_index,
                    late_index, o2i_first_step(early_index), o2i_first_step(late_index)));
     targets = {late, early};
-    decode_fault("E_o2i, the later address read first", POINT_INNER, 2, targets, target_address(early), 1'b0);
+    decode_fault("E_o2i, the later address read first", POINT_INNER, 2, targets, target_address(early));
   end
 
   // E_i2o: a higher bank's first values are read before a lower bank's values further in
   early = ext_bit(MEM_EXT_I2O, high * (slot_n(0) / S) + I2O_EARLY_OFFSET, $urandom_range(1));
   late = ext_bit(MEM_EXT_I2O, low * (slot_n(0) / S) + I2O_LATE_OFFSET, $urandom_range(1));
   targets = {late, early};
-  decode_fault("E_i2o, the later address read first", POINT_OUTER, 1, targets, target_address(early), 1'b0);
+  decode_fault("E_i2o, the later address read first", POINT_OUTER, 1, targets, target_address(early));
 
   // Decisions: the packer reads the banks in step order, so the last word of one bank comes before the next bank
   word = decision_words(S / 2 - 1) - 1;
   early = stored_bit(MEM_DECISION, 1, S / 2 - 1, word, $urandom_range(DEC_WORD_W));
   late = stored_bit(MEM_DECISION, 1, S / 2, 0, $urandom_range(DEC_WORD_W));
   targets = {late, early};
-  decode_fault("decision memory, consecutive words of two banks", POINT_PASS, 1, targets, target_address(early),
-               1'b0);
+  decode_fault("decision memory, consecutive words of two banks", POINT_PASS, 1, targets, target_address(early));
 
   // Encoder interleaver: the word read first has the higher address
   found = 1'b0;
@@ -569,6 +577,6 @@ task automatic test_parity_first_address();
   end else begin
     targets = {late, early};
     encode_fault("encoder interleaver, the later address read first", targets, ilv_first_step(early.word),
-                 target_address(early), 1'b0);
+                 target_address(early));
   end
 endtask

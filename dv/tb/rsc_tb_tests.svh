@@ -938,7 +938,7 @@ localparam string PARITY_CASE = "stop_limit";
 localparam int unsigned INNER_WARMUP = 32;
 
 // Pick an E_o2i word that the inner half first reads about this many steps in, so a flip shortly before the half
-// starts still lands ahead of the read and the recovery bound can be measured from the flip
+// starts still lands ahead of the read
 localparam int unsigned O2I_READ_STEP = 48;
 
 // Flip this many cycles ahead of the last data write of a two-iteration run, which is late in the outer half of
@@ -956,8 +956,17 @@ typedef struct {
 
 event flip_now;
 stored_bit_t flip_requests[$];
+stored_bit_t flip_pending[$];
+stored_bit_t flip_watch[$];
+longint unsigned flip_applied_cycle;
+longint unsigned flip_read_cycle;
 longint unsigned data_write_cycle[int unsigned];
 int unsigned data_write_count[int unsigned];
+
+// Read of one RAM word, as its port shows it
+function automatic bit word_read(logic req, logic we, longint unsigned addr, int unsigned word);
+  return req && !we && addr == longint'(word);
+endfunction
 
 // Every hierarchical path into a RAM array of the design is in this block. A path into a generate block needs a
 // constant index, so each bank applies its own requests from a branch of its own, and the encoder's single array
@@ -986,6 +995,48 @@ for (genvar t = 0; t < S; t++) begin : g_flip
       end
     end
   end
+
+  // Note the first read of a flipped word after its flip, which is the read that fails
+  always @(posedge clk) begin
+    if (flip_read_cycle == 0 && cycle > flip_applied_cycle) begin
+      foreach (flip_watch[i]) begin
+        automatic stored_bit_t target = flip_watch[i];
+        automatic bit read = 1'b0;
+        if (target.bank == t) begin
+          case (target.memory)
+            MEM_FRAME:
+            if (target.buffer == 0)
+              read = word_read(dut.u_llr_store.g_buf[0].g_bank[t].u_ram.req, dut.u_llr_store.g_buf[0].g_bank[t].u_ram.we,
+                               dut.u_llr_store.g_buf[0].g_bank[t].u_ram.addr, target.word);
+            else
+              read = word_read(dut.u_llr_store.g_buf[1].g_bank[t].u_ram.req, dut.u_llr_store.g_buf[1].g_bank[t].u_ram.we,
+                               dut.u_llr_store.g_buf[1].g_bank[t].u_ram.addr, target.word);
+            MEM_EXT_O2I:
+            read = word_read(dut.u_decoder.u_e_o2i.g_bank[t].u_ram.req, dut.u_decoder.u_e_o2i.g_bank[t].u_ram.we,
+                             dut.u_decoder.u_e_o2i.g_bank[t].u_ram.addr, target.word);
+            MEM_EXT_I2O:
+            read = word_read(dut.u_decoder.u_e_i2o.g_bank[t].u_ram.req, dut.u_decoder.u_e_i2o.g_bank[t].u_ram.we,
+                             dut.u_decoder.u_e_i2o.g_bank[t].u_ram.addr, target.word);
+            MEM_DECISION:
+            if (target.buffer == 0)
+              read = word_read(dut.u_decoder.u_dec_mem.g_buffer[0].g_bank[t].u_ram.req,
+                               dut.u_decoder.u_dec_mem.g_buffer[0].g_bank[t].u_ram.we,
+                               dut.u_decoder.u_dec_mem.g_buffer[0].g_bank[t].u_ram.addr, target.word);
+            else
+              read = word_read(dut.u_decoder.u_dec_mem.g_buffer[1].g_bank[t].u_ram.req,
+                               dut.u_decoder.u_dec_mem.g_buffer[1].g_bank[t].u_ram.we,
+                               dut.u_decoder.u_dec_mem.g_buffer[1].g_bank[t].u_ram.addr, target.word);
+            MEM_ENC_ILV:
+            if (t == 0)
+              read = word_read(dut.u_encoder.u_ilv_ram.req, dut.u_encoder.u_ilv_ram.we, dut.u_encoder.u_ilv_ram.addr,
+                               target.word);
+            default: read = 1'b0;
+          endcase
+        end
+        if (read && flip_read_cycle == 0) flip_read_cycle = cycle;
+      end
+    end
+  end
 end
 `else
 always @(flip_now) fail("the netlist has no RAM hierarchy for the bit-flip hook");
@@ -1001,12 +1052,27 @@ function automatic void queue_flip(mem_id_e memory, int unsigned buffer, int uns
   request.word = word;
   request.position = position;
   flip_requests.push_back(request);
+  flip_pending.push_back(request);
 endfunction
 
-// Apply every queued flip in this time step
+// Apply every queued flip in this time step and watch its words for the first read
 task automatic apply_flips();
+  flip_watch = flip_pending;
+  flip_pending.delete();
+  flip_applied_cycle = cycle;
+  flip_read_cycle = 0;
   ->flip_now;
 endtask
+
+// Cycle of the first read of a flipped word since the last flips, the event of the recovery bound
+function automatic longint unsigned failing_read_cycle(string what, longint unsigned flip_cycle);
+  if (flip_read_cycle == 0) begin
+    fail($sformatf("%s: no read of a flipped word seen", what));
+    return flip_cycle;
+  end
+  note($sformatf("%s: flipped word first read %0d cycles after the flip", what, flip_read_cycle - flip_cycle));
+  return flip_read_cycle;
+endfunction
 
 task automatic flip_stored_bit(mem_id_e memory, int unsigned buffer, int unsigned bank, int unsigned word,
                                int unsigned position);
@@ -1034,8 +1100,9 @@ function automatic int unsigned inner_read_step(int unsigned i, int unsigned w);
   return (offset + INNER_WARMUP >= w) ? offset + INNER_WARMUP - w : offset + INNER_WARMUP;
 endfunction
 
-// Choose among the words at the start of each bank, which the outer half writes first
-function automatic void pick_o2i_word(output int unsigned bank, output int unsigned word,
+// Choose among the words at the start of each bank, which the outer half writes first, and name the lane read first.
+// A read checks only the lane it uses, so a flip in the other lane would fail only at a later read.
+function automatic void pick_o2i_word(output int unsigned bank, output int unsigned word, output int unsigned lane,
                                       output int unsigned read_step);
   int unsigned n = slot_n(0);
   int unsigned w = n / S;
@@ -1053,6 +1120,7 @@ function automatic void pick_o2i_word(output int unsigned bank, output int unsig
   // Take the word whose earlier read is closest to the target step
   bank = 0;
   word = 0;
+  lane = 0;
   read_step = 0;
   for (int unsigned t = 0; t < S; t++) begin
     for (int unsigned offset = 0; offset < 2 * INNER_WARMUP && offset + 1 < w; offset += 2) begin
@@ -1064,6 +1132,7 @@ function automatic void pick_o2i_word(output int unsigned bank, output int unsig
         best = distance;
         bank = t;
         word = offset / 2;
+        lane = (second < first) ? 1 : 0;
         read_step = step;
       end
     end
@@ -1102,7 +1171,8 @@ task automatic wait_frames(int unsigned count, string what);
   end
 endtask
 
-// E_o2i bit flipped between its write and its next read, then a frame-buffer bit, each followed by a clean decode
+// E_o2i bit flipped between its write and its next read, then a frame-buffer bit twice, each followed by a decode.
+// The recovery bound counts from the first read of the flipped word, the read that finds the error.
 task automatic test_parity();
   slot_t cfg;
   logic [6:0] symbols[$];
@@ -1121,6 +1191,7 @@ task automatic test_parity();
   int unsigned buffer;
   int unsigned bank;
   int unsigned word;
+  int unsigned lane;
   int unsigned position;
   int unsigned read_step;
   job_t job;
@@ -1184,7 +1255,7 @@ task automatic test_parity();
   foreach (symbols[i]) src_a.queue.push_back(symbols[i]);
   read_symbols("chan_b.hex", symbols);
   foreach (symbols[i]) src_b.queue.push_back(symbols[i]);
-  for (int f = 0; f < 3; f++) push_random_frame(slot_n(0));
+  for (int f = 0; f < 4; f++) push_random_frame(slot_n(0));
   enable(1'b1, 1'b1);
 
   // Decode every frame ahead of the first model job frame, the first two as timing runs of one and two iterations
@@ -1220,9 +1291,10 @@ task automatic test_parity();
   end
 
   // Model job frame 0 with an E_o2i bit flipped at the end of iteration 2, then job frame 1
-  pick_o2i_word(bank, word, read_step);
-  position = $urandom_range(LLR_W - 1);
-  note($sformatf("E_o2i bank %0d word %0d, first read about %0d steps into the inner half", bank, word, read_step));
+  pick_o2i_word(bank, word, lane, read_step);
+  position = lane * LLR_W + $urandom_range(LLR_W - 1);
+  note($sformatf("E_o2i bank %0d word %0d lane %0d, first read about %0d steps into the inner half", bank, word, lane,
+                 read_step));
   wait_frames(captured + 1, "model job frame 0");
   serial = jobs.size();
   job = new_job(OP_DECODE, 0, field[0][0], 2'(field[0][1]));
@@ -1237,35 +1309,38 @@ task automatic test_parity();
   flip_stored_bit(MEM_EXT_O2I, 0, bank, word, position);
   wait_done(serial);
   wait_fetch(serial + 1);
-  check_recovery("E_o2i parity", flip_cycle, serial);
+  check_recovery("E_o2i parity", failing_read_cycle("E_o2i parity", flip_cycle), serial);
   reap(2);
   expect_error(ERR_SRC_PARITY, 8'(MEM_EXT_O2I), jobs[serial].index, parity_address(0, bank, word));
   reg_expect(REG_ERR_COUNT, 0, 32'h7, "error log after the E_o2i entry");
   reg_expect(REG_IRQ_STATUS, 32'h13, 32'h13, "IRQ_STATUS after the E_o2i parity error");
   reg_write(REG_IRQ_STATUS, 32'h1f);
 
-  // Frame buffers: flip a bit of each of the next two frames before its job starts
+  // Frame buffers: flip a bit of a frame before its job starts, then decode the next frame clean, twice
   for (int round = 0; round < 2; round++) begin
-    wait_frames(captured + 3 + round, "frame after the model job frames");
-    buffer = (captured + 2 + round) % 2;
+    string what = $sformatf("frame-buffer parity %0d", round + 1);
+    wait_frames(captured + 3 + 2 * round, "frame after the model job frames");
+    buffer = (captured + 2 + 2 * round) % 2;
     bank = $urandom_range(S - 1);
     word = $urandom_range(slot_n(0) / S - 1);
     position = $urandom_range(LLR_W - 1);
+    flip_cycle = cycle;
     flip_stored_bit(MEM_FRAME, buffer, bank, word, position);
     serial = jobs.size();
     job = new_job(OP_DECODE, 0, 3, 2'b00);
     expect_status(job, ST_PARITY);
     post(job);
-    reap(1);
+    job = decode_job(2);
+    post(job);
+    wait_done(serial);
+    wait_fetch(serial + 1);
+    check_recovery(what, failing_read_cycle(what, flip_cycle), serial);
+    reap(2);
     expect_error(ERR_SRC_PARITY, 8'(MEM_FRAME), jobs[serial].index, parity_address(buffer, bank, word));
     reg_expect(REG_IRQ_STATUS, 32'h13, 32'h13, "IRQ_STATUS after the frame-buffer parity error");
     reg_write(REG_IRQ_STATUS, 32'h1f);
   end
 
-  note("a decode after the frame-buffer errors");
-  job = decode_job(2);
-  post(job);
-  reap(1);
   reg_expect(REG_ERR_COUNT, 0, 32'h7, "error log after the frame-buffer entries");
   reg_expect(REG_STAT_BASE + 12'h0C, 3, '1, "STAT_PARITY");
 endtask
