@@ -79,14 +79,20 @@ Errors and recovery
 
    * - Issue
      - Reason and status
-   * - ``top_parity`` fails on the large build with seed 2 (``make test BUILD=large TEST=top_parity SEED=2``).
-     - In its ``E_o2i`` case the completion is written 329 cycles and the next descriptor fetched 333 cycles after the
-       flip, where the recovery bound of the Interface specification is 256 cycles. The flip comes at the start of an
-       inner half and the flipped word is first read about 51 steps later, so the completion follows the failing read
-       by roughly 270 cycles. This is an estimate from the log, and the read was not traced. The test fails the same
-       way on the tree before the interrupt timing change, and it passes with seed 1, the seed of ``make test``, so it
-       is not listed in ``dv/tests/known_failures.list``. The cause, a late recovery of the decoder or a test that
-       counts from too early, was not found.
+   * - ``top_parity_memories`` fails on the small build with seed 4 (``make test BUILD=small
+       TEST=top_parity_memories SEED=4``).
+     - Its ``E_o2i`` data case flips bit 11, the sign bit of lane 1, of a word whose lane 1 holds 0, so the read
+       returns -32. The inner half presents the step to the engine in the clock after the read, while the parity
+       error reaches the iteration controller one clock later and the kill one more, so the engine takes the value
+       and the SISO checker's assertion that no engine input is -32 fires. Dropping the steps of a read that fails
+       its parity check would keep the value out of the engine. The test passes with the other seeds from 1 to 10
+       on both builds, seed 1 included, and the tree before the recovery bound change was not run with this seed,
+       so it is not listed in ``dv/tests/known_failures.list``.
+   * - The parity tests take the first read of a flipped word at its RAM port as the failing read.
+     - A read of ``E_o2i`` or ``E_i2o`` checks only the lanes it uses, and the port does not show the lane. The
+       ``E_o2i`` targets are chosen so that the flipped lane is read first, and the ``E_i2o`` targets are not. When
+       another lane of the word is read first, the bound counts from that earlier read, which is stricter than the
+       Interface specification and never looser.
 
 Testbench strength
 ------------------

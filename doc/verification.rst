@@ -345,25 +345,32 @@ In ``rsc_tb_top`` every path into these instances is in one generate block of ``
 applies a list of flips in one cycle. A test times a flip from the half boundaries that the extrinsic monitor sees, or
 from the code bits of an ENCODE job, so that the word has been written by the job and has not yet been read.
 
+The recovery bound counts from the parity error, which is the read that finds the flipped bit, not the flip. The same
+generate block watches the port of every flipped word and notes the first read after the flip, and the test fails when
+it sees none. That read is the failing one only if it uses the flipped value, so in ``E_o2i`` each test flips a bit of
+the lane that the half reads first and never a word whose other lane is read earlier. Every parity case checks the
+completion and the next descriptor fetch against 256 cycles from that read.
+
 ============================  ===========================================================================================
 Test                          What it checks
 ============================  ===========================================================================================
 ``top_parity``                an ``E_o2i`` data bit flipped late in iteration 2 of a model case, then frame-buffer data
-                              bits flipped before two jobs, each followed by a clean decode
+                              bits flipped before two jobs, each followed by a decode, with the recovery bound on
+                              every case
 ``top_parity_memories``       a data bit and the parity bit of each memory: the frame buffer in iterations 1 and 2,
                               ``E_o2i`` in iterations 2 and 3, ``E_i2o`` in iterations 1 and 2, both decision buffers
                               (iterations 1 to 3) and the encoder interleaver. Each job must complete once with
                               PARITY, ``iters_used`` equal to the outer halves completed before the failing read, one
                               error log entry with the memory, buffer, bank and word, ``STAT_PARITY`` and the
-                              interrupts, the completion and the next fetch within 256 cycles of the flip, and a clean
-                              job after it that completes OK with the model's output words. An ENCODE frame must end
-                              with ``tuser`` after no more code bits than precede the failing read
+                              interrupts, the completion and the next fetch within 256 cycles of the failing read,
+                              and a clean job after it that completes OK with the model's output words. An ENCODE
+                              frame must end with ``tuser`` after no more code bits than precede the failing read
 ``top_parity_first_address``  two words of one memory flipped before the half that reads them, where the word read first
                               does not have the lower address wherever the read order allows it. The frame buffer reads
                               every bank at one offset and reports the lowest failing bank, the inner half reads
                               ``E_o2i`` in interleaved position order, the outer half reads ``E_i2o`` from each lane's
                               warm-up on, the output packer reads the decision banks in step order and the encoder
-                              reads its interleaver in inner step order
+                              reads its interleaver in inner step order. The recovery bound is checked as above
 ============================  ===========================================================================================
 
 Coverage
