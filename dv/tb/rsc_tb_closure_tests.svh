@@ -50,6 +50,7 @@ task automatic test_loopback();
   end
   if ($value$plusargs("inner=%s", inner_name)) options = {" --inner ", inner_name};
   if ($value$plusargs("ebn0=%s", ebn0)) options = {options, " --ebn0 ", ebn0};
+  options = {options, algorithm_option()};
   run_script($sformatf(
              "python3 dv/tb/rsc_tb_loopback.py setup %s %s %0d %s%s", rate, build_name(), seed, out_dir, options));
   if (errors != 0 || !read_case()) return;

@@ -297,6 +297,30 @@ task automatic load_default_tables();
   load_tables(outer, 2, inner, 1);
 endtask
 
+// Slot algorithm of +algorithm= (hagenauer, battail or map), which tests and vector scripts take by default
+function automatic string algorithm_name();
+  string name = "hagenauer";
+  void'($value$plusargs("algorithm=%s", name));
+  return name;
+endfunction
+
+function automatic int unsigned default_algorithm();
+  case (algorithm_name())
+    "hagenauer": return 0;
+    "battail": return 1;
+    "map": return 2;
+    default: fail($sformatf("unknown +algorithm=%s", algorithm_name()));
+  endcase
+  return 0;
+endfunction
+
+// Option of the vector scripts for the same algorithm
+function automatic string algorithm_option();
+  string name;
+  if (!$value$plusargs("algorithm=%s", name)) return "";
+  return {" --algorithm ", name};
+endfunction
+
 // Configuration slots
 function automatic slot_t make_slot(int unsigned k, int unsigned period, logic [15:0] mask, int unsigned crc_len);
   slot_t cfg;
@@ -312,7 +336,7 @@ function automatic slot_t make_slot(int unsigned k, int unsigned period, logic [
     default: cfg.crc_poly = 32'h0;
   endcase
   cfg.scale = 12;
-  cfg.algorithm = 0;
+  cfg.algorithm = default_algorithm();
   n = kept_bits(k, period, mask);
   pick_qpp(n, cfg.f1, cfg.f2);
   return cfg;

@@ -45,7 +45,7 @@ def read_pairs(path):
 
 
 def make_slot(spec, engines, seed, inner_name):
-    slot = qpp.slot_for(spec["k"], spec["rate"], CRC_LEN, seed=seed)
+    slot = qpp.slot_for(spec["k"], spec["rate"], CRC_LEN, algorithm=spec["algorithm"], seed=seed)
     if slot.n % engines:
         sys.exit("S = %d does not divide N = %d" % (engines, slot.n))
     return slot, codes.trellis(spec["outer"]), codes.trellis(inner_name)
@@ -74,8 +74,8 @@ def setup(args, spec, engines):
     write(os.path.join(args.out, "outer.hex"), ["%03x" % edge_value(*row) for row in outer_rows])
     write(os.path.join(args.out, "inner.hex"), ["%03x" % edge_value(*row) for row in inner_rows])
     write(os.path.join(args.out, "source.hex"), ["%016x" % int(w) for w in crc.pack_words(data)[0]])
-    say("loopback: rate %s, K %d N %d S %d, outer %s inner %s, source words written to %s" %
-        (spec["rate"], slot.k, slot.n, engines, spec["outer"], args.inner, args.out))
+    say("loopback: rate %s, K %d N %d S %d, outer %s inner %s, algorithm %d, source words written to %s" %
+        (spec["rate"], slot.k, slot.n, engines, spec["outer"], args.inner, slot.algorithm, args.out))
 
 
 def link(args, spec, engines):
@@ -139,9 +139,10 @@ def main():
     parser.add_argument("out")
     parser.add_argument("--inner", default=codes.DEFAULT_INNER)
     parser.add_argument("--ebn0", type=float, default=None, help="Eb/N0 of each channel in dB, else the rate's")
+    parser.add_argument("--algorithm", choices=sorted(qpp.ALGORITHMS), default="hagenauer", help="slot algorithm")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    spec = dict(RATES[args.rate])
+    spec = dict(RATES[args.rate], algorithm=qpp.ALGORITHMS[args.algorithm])
     if args.ebn0 is not None:
         spec["ebn0"] = args.ebn0
     if args.step == "setup":

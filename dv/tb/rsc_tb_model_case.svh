@@ -70,7 +70,8 @@ task automatic make_vectors();
     fail("no +case= given and no vectors in the output folder");
     return;
   end
-  command = $sformatf("python3 dv/tb/rsc_tb_vectors.py %s %0d %0d %s", case_name, S, seed, out_dir);
+  command = $sformatf("python3 dv/tb/rsc_tb_vectors.py %s %0d %0d %s%s", case_name, S, seed, out_dir,
+                      algorithm_option());
   note($sformatf("running %s", command));
   status = $system(command);
   if (status != 0) fail($sformatf("vector generation exited with %0d", status));

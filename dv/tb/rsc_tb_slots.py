@@ -40,6 +40,20 @@ SLOTS = {
         (508, "1/2", 0, 0x0000_1021, 12, 0),
         (508, "1/2", 32, 0x04C1_1DB7, 12, 0),
     ],
+    # Two slots of each engine family beside a max-log-MAP slot, all at N = 480
+    "mixed": [
+        (236, "1/2", 16, 0x0000_1021, 12, 0),
+        (316, "2/3", 24, 0x0086_4CFB, 10, 2),
+        (356, "3/4", 32, 0x04C1_1DB7, 14, 1),
+        (380, "4/5", 0, 0x0000_8005, 16, 2),
+    ],
+    # Copies of the receive slot that differ in ALGORITHM alone, then one with a new K
+    "alg_switch": [
+        (512, "1/2", 16, 0x0000_1021, 12, 0),
+        (512, "1/2", 16, 0x0000_1021, 12, 2),
+        (512, "1/2", 16, 0x0000_1021, 12, 1),
+        (508, "1/2", 16, 0x0000_1021, 12, 2),
+    ],
     "k64": [
         (64, "1/2", 16, 0x0000_1021, 12, 0),
         (64, "1/2", 32, 0x04C1_1DB7, 12, 0),
@@ -47,6 +61,9 @@ SLOTS = {
         (64, "1/2", 0, 0x0000_0000, 12, 0),
     ],
 }
+
+# Commits of the other algorithm around a job's check in the alg_switch case
+ALG_SWITCH_TRIALS = 8
 
 # Job lists: opcode, slot, max_iter, stop and, for a DECODE job, the Eb/N0 of its frame in dB
 JOBS = {
@@ -62,6 +79,18 @@ JOBS = {
         ("D", 0, 4, 1, 2.0), ("E", 1), ("E", 0), ("D", 0, 6, 1, CLEAN_EBN0), ("E", 0), ("D", 0, 10, 3, 2.5),
         ("E", 1), ("D", 0, 3, 2, CLEAN_EBN0),
     ],
+    # Every opcode on every slot, consecutive decodes changing engine
+    "mixed": [
+        ("D", 0, 8, 1, 2.5), ("D", 1, 8, 1, 3.0), ("E", 2), ("D", 2, 8, 3, 4.0), ("E", 1), ("D", 3, 6, 1, 6.0),
+        ("E", 3), ("D", 1, 8, 3, 3.0), ("D", 0, 8, 0, 3.0), ("E", 0), ("D", 2, 8, 1, 5.5), ("D", 3, 6, 3, 5.0),
+        ("D", 1, 6, 0, 2.5),
+    ],
+    # Decodes of waiting frames with the copy committed before each, then trials that commit the other copy around
+    # the job's check, then frames left for the commit of a new K
+    "alg_switch": [
+        ("D", 1, 8, 1, 2.0), ("D", 0, 8, 1, 2.0), ("D", 2, 8, 3, 2.0), ("D", 1, 5, 0, 1.5), ("D", 0, 8, 2, 2.0),
+        ("D", 1, 8, 3, 2.5),
+    ] + [("T", 1 - t % 2, t % 2, 6, 0, 2.0) for t in range(ALG_SWITCH_TRIALS)] + [("F", 1, 2.0)] * 2,
     # Clean frames pass the CRC in iteration 1, next to jobs of other CRC lengths
     "k64": [
         ("D", 0, 6, 1, CLEAN_EBN0), ("D", 1, 6, 1, CLEAN_EBN0), ("E", 2), ("D", 0, 6, 1, CLEAN_EBN0),
@@ -83,7 +112,11 @@ ABORT_FRAMES = 66
 
 # Outer code per case, the systematic code where rate 3/4 is used
 OUTER = {"alternate": "rsc_1_5_7", "crc_none": codes.DEFAULT_OUTER, "k64": codes.DEFAULT_OUTER,
-         "derive": codes.DEFAULT_OUTER, "abort": codes.DEFAULT_OUTER}
+         "derive": codes.DEFAULT_OUTER, "abort": codes.DEFAULT_OUTER, "mixed": "rsc_1_5_7",
+         "alg_switch": codes.DEFAULT_OUTER}
+
+# Cases whose slots of one K and rate share the interleaver, so a frame decodes with any of them
+SHARED_INTERLEAVER = {"alg_switch"}
 
 
 def say(text):
@@ -91,7 +124,8 @@ def say(text):
 
 
 def job_list(case):
-    """Jobs of a case: ("D", slot, max_iter, stop, Eb/N0), ("E", slot), or ("F", slot, Eb/N0) for a frame alone."""
+    """Jobs of a case: ("D", slot, max_iter, stop, Eb/N0), ("E", slot), ("F", slot, Eb/N0) for a frame alone, or
+    ("T", slot, other, max_iter, stop, Eb/N0) for a frame decoded with either of two slots."""
     if case == "derive":
         jobs = []
         for trial in range(DERIVE_TRIALS):
@@ -111,11 +145,25 @@ def make_slots(case, engines, seed):
         slot = qpp.Slot(k=k, period=period, mask=mask, crc_len=length, scale=scale, algorithm=algorithm)
         slot.crc_poly = poly & ((1 << length) - 1) if length else 0
         slot.f1, slot.f2 = qpp.pick_qpp(slot.n, seed + 17 * number)
+        shared = [other for other in slots if (other.k, other.period, other.mask) == (k, period, mask)]
+        if case in SHARED_INTERLEAVER and shared:
+            slot.f1, slot.f2 = shared[0].f1, shared[0].f2
         if not slot.legal() or slot.n % engines:
             sys.exit("slot %d of case %s is not legal for S = %d (N = %d)" % (number, case, engines, slot.n))
         slots.append(slot)
         registers.append(poly)
     return slots, registers
+
+
+def decode_frame(out, name, slot, outer, inner, symbols, data, engines, max_iter, stop):
+    """Model decode of one frame on channel A: trace, decoded words and the results."""
+    chan = channel.combine(symbols[64:], np.zeros(slot.n, dtype=np.int64), enable_b=False)
+    result = write_trace(os.path.join(out, "trace" + name), slot, outer, inner, chan, engines, max_iter, stop)
+    words = crc.pack_words(result.decisions[:, :slot.k - slot.crc_len])[0]
+    write(os.path.join(out, "job%s.hex" % name), ["%016x" % int(w) for w in words])
+    errors = int(np.sum(result.decisions[0, :slot.k - slot.crc_len] != data))
+    say("frame decoded for %s with %d bit errors" % (name, errors))
+    return int(result.status[0]), int(result.iters_used[0]), int(result.corrected_bits[0])
 
 
 def main():
@@ -163,21 +211,19 @@ def main():
     frame = PREAMBLE
     for index, job in enumerate(jobs):
         slot = slots[job[1]]
-        if job[0] == "D":
-            _, number, max_iter, stop, ebn0 = job
-            chan = channel.combine(symbols[frame][64:], np.zeros(n, dtype=np.int64), enable_b=False)
-            result = write_trace(os.path.join(args.out, "trace%d" % index), slot, outer, inner, chan, engines,
-                                 max_iter, stop)
-            words = crc.pack_words(result.decisions[:, :slot.k - slot.crc_len])[0]
-            write(os.path.join(args.out, "job%d.hex" % index), ["%016x" % int(w) for w in words])
-            errors = int(np.sum(result.decisions[0, :slot.k - slot.crc_len] != frame_data[frame]))
-            status = int(result.status[0])
-            iters = int(result.iters_used[0])
-            corrected = int(result.corrected_bits[0])
+        if job[0] in "DT":
+            number, max_iter, stop = job[1], job[-3], job[-2]
+            status, iters, corrected = decode_frame(args.out, str(index), slot, outer, inner, symbols[frame],
+                                                    frame_data[frame], engines, max_iter, stop)
             lines.append("%d %d %d %d %d %d %d" % (OP_DECODE, number, max_iter, stop, status, iters, corrected))
             say("job %d: DECODE slot %d, max_iter %d, stop %d, frame %d at %.1f dB: model status %d, %d iterations, "
-                "%d corrected, %d bit errors" % (index, number, max_iter, stop, frame, ebn0, status, iters,
-                                                 corrected, errors))
+                "%d corrected" % (index, number, max_iter, stop, frame, job[-1], status, iters, corrected))
+            if job[0] == "T":
+                other = decode_frame(args.out, "%d_other" % index, slots[job[2]], outer, inner, symbols[frame],
+                                     frame_data[frame], engines, max_iter, stop)
+                write(os.path.join(args.out, "other%d.txt" % index), ["%d %d %d" % other])
+                say("job %d: with slot %d instead, model status %d, %d iterations, %d corrected" %
+                    ((index, job[2]) + other))
             frame += 1
         elif job[0] == "F":
             lines.append("0 %d 0 0 0 0 0" % job[1])
@@ -201,6 +247,9 @@ def main():
              ("marker_hi", MARKER >> 32), ("marker_lo", MARKER & 0xffffffff), ("acquire", int(0.6 * peak)),
              ("track", int(0.5 * peak)), ("misses", 3), ("jobs", len(jobs)), ("frames", len(frame_slots)),
              ("preamble", PREAMBLE), ("frame_len", 64 + n), ("slots", len(slots))]
+    trials = [index for index, job in enumerate(jobs) if job[0] == "T"]
+    if trials:
+        items += [("first_trial", trials[0])]
     for number, slot in enumerate(slots):
         items += [("slot%d_k" % number, slot.k), ("slot%d_period" % number, slot.period),
                   ("slot%d_mask" % number, slot.mask), ("slot%d_f1" % number, slot.f1),

@@ -1127,7 +1127,8 @@ task automatic test_parity();
   job_t job;
 
   // Make the model vectors
-  command = $sformatf("python3 dv/tb/rsc_tb_vectors.py %s %0d %0d %s", PARITY_CASE, S, seed, out_dir);
+  command = $sformatf("python3 dv/tb/rsc_tb_vectors.py %s %0d %0d %s%s", PARITY_CASE, S, seed, out_dir,
+                      algorithm_option());
   note($sformatf("running %s", command));
   status = $system(command);
   if (status != 0 || !read_case()) begin
@@ -1281,6 +1282,7 @@ endtask
 `include "rsc_tb_slot_tests.svh"
 `include "rsc_tb_concurrent_tests.svh"
 `include "rsc_tb_spec_tests.svh"
+`include "rsc_tb_map_tests.svh"
 
 task automatic run_test(string name);
   apply_reset(10);
@@ -1325,6 +1327,8 @@ task automatic run_test(string name);
     "sync_flywheel": test_sync_flywheel();
     "status_priority": test_status_priority();
     "table_commit_decode": test_table_commit_decode();
+    "map_alg_switch": test_map_alg_switch();
     default: fail($sformatf("unknown test %s", name));
   endcase
+  check_map_jobs();
 endtask

@@ -17,7 +17,7 @@ from rsc_tb_trace import write_trace  # noqa: E402
 EBN0_DEFAULT = 3.0
 
 # Case table: K, rate, CRC length, frames, max_iter, stop mask (bit 0 CRC, bit 1 STABLE), Eb/N0 and options, among
-# them the slot algorithm (0 and 1 SOVA, 2 max-log-MAP)
+# them the codes and the slot algorithm (0 and 1 SOVA, 2 max-log-MAP)
 CASES = {
     "decode_single": dict(k=1024, rate="1/2", crc=16, jobs=1, max_iter=8, stop=3),
     "decode_b2b": dict(k=512, rate="1/2", crc=24, jobs=4, max_iter=6, stop=3),
@@ -36,6 +36,21 @@ CASES = {
     "first_job_stable": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=10, stop=2, ebn0=2.5, same=True),
     "axi_outstanding": dict(k=4096, rate="1/2", crc=16, jobs=1, max_iter=3, stop=0),
     "decode_gen": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=8, stop=1, ebn0=8.0, inner="rec_4_n"),
+    # Max-log-MAP decodes, the rate 3/4 mask with the systematic outer code
+    "map_rate_1_2": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=6, stop=1, algorithm=2),
+    "map_rate_2_3": dict(k=1020, rate="2/3", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.0, algorithm=2),
+    "map_rate_3_4": dict(k=1022, rate="3/4", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.5, outer="rsc_1_5_7",
+                         algorithm=2),
+    "map_rate_4_5": dict(k=1020, rate="4/5", crc=16, jobs=2, max_iter=6, stop=1, ebn0=4.0, algorithm=2),
+    "map_stop_crc": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=12, stop=1, ebn0=2.0, algorithm=2),
+    "map_stop_stable": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=12, stop=2, ebn0=2.0, algorithm=2),
+    "map_iter_limit": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=5, stop=0, ebn0=1.5, algorithm=2),
+    "map_k64": dict(k=64, rate="1/2", crc=16, jobs=3, max_iter=8, stop=3, ebn0=3.0, algorithm=2),
+    "map_k8192": dict(k=8192, rate="1/2", crc=32, jobs=1, max_iter=6, stop=1, ebn0=2.5, algorithm=2),
+    "map_k8188": dict(k=8188, rate="1/2", crc=32, jobs=1, max_iter=6, stop=1, ebn0=2.5, algorithm=2),
+    "map_general": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=8, stop=1, ebn0=10.0, inner="rec_4_n",
+                        algorithm=2),
+    "map_state_output": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=6, stop=1, outer="ff_7_6", algorithm=2),
 }
 
 
@@ -62,7 +77,8 @@ def main():
     slot = qpp.slot_for(spec["k"], spec["rate"], crc_len, algorithm=algorithm, seed=args.seed)
     if slot.n % engines:
         sys.exit("S = %d does not divide N = %d" % (engines, slot.n))
-    outer = codes.trellis(codes.DEFAULT_OUTER)
+    outer_name = spec.get("outer", codes.DEFAULT_OUTER)
+    outer = codes.trellis(outer_name)
     inner = codes.trellis(spec.get("inner", codes.DEFAULT_INNER))
     two = spec.get("two", False)
     ebn0 = spec.get("ebn0", EBN0_DEFAULT)
@@ -108,7 +124,7 @@ def main():
 
     # Receive weights per job frame
     wa, wb, ea, eb = spec.get("weights", (8, 8, 1, 1) if two else (8, 8, 1, 0))
-    outer_rows, outer_nu, _ = codes.table(codes.DEFAULT_OUTER)
+    outer_rows, outer_nu, _ = codes.table(outer_name)
     inner_rows, inner_nu, _ = codes.table(spec.get("inner", codes.DEFAULT_INNER))
     peak = 64 * 8 * (wa * ea + wb * eb) // 8
     case = [("k", slot.k), ("period", slot.period), ("mask", slot.mask), ("f1", slot.f1), ("f2", slot.f2),
