@@ -243,6 +243,58 @@ Test                            What it checks
                                 decode a frame alike
 ==============================  =========================================================================================
 
+Max-log-MAP tests
+-----------------
+
+The tests below decode on slots whose ``ALGORITHM`` is 2 and run on both builds unless the table says otherwise. The
+vectors come from the model's max-log-MAP SISO, and the extrinsic monitor compares every extrinsic and decision of
+every half with the model's. A row given ``+algorithm=map`` in ``dv/tests/top.list`` runs the body of a SOVA test with
+every slot of ``make_slot`` and every vector script set to max-log-MAP. Such a test fails when any decode job latched
+another algorithm or none ran, and with ``+stop_in_half`` also when no job was stopped inside a max-log-MAP half (the
+monitor saw the half start and the job end before the half completed). The bodies of ``top_map_alg_switch`` and these
+checks are in ``dv/tb/rsc_tb_map_tests.svh``.
+
+====================================  ================================================================================
+Test                                  What it checks
+====================================  ================================================================================
+``top_map_rate_<rate>``               Two model frames with noise at rate 1/2, 2/3, 3/4 (with the systematic outer
+                                      code (1, 5/7)) and 4/5, stop on CRC
+``top_map_stop_crc``,                 CRC-24 frames at 2.0 dB with ``max_iter`` 12 and stop on CRC or on stable
+``top_map_stop_stable``               decisions. The iteration count, status and ``corrected_bits`` of each job are
+                                      the model's
+``top_map_iter_limit``                No stop condition, ``max_iter`` 5 at 1.5 dB
+``top_map_k64``                       K = 64 with CRC-16 and both stop conditions
+``top_map_k8192``,                    K = 8,192 and K = 8,188 at rate 1/2 with CRC-32. At K = 8,188 on the large build
+``top_map_k8188``                     the outer stream of engine 7 is 33 full windows, so exactly 32 steps follow
+                                      window 31
+``top_map_general``                   The general inner code (1 + D^2)/(1 + D + D^2) at 10 dB, whose first inner half
+                                      runs from state 0 with the boundary chain and the correction pass
+``top_map_state_output``              The outer code (1 + D + D^2, D + D^2), whose second code bit depends only on the
+                                      state
+``top_map_loopback``                  The rate 1/2 loopback of ``top_loopback_1_2`` in max-log-MAP mode
+``top_map_mixed``                     Four slots with the same ``N`` at rates 1/2 to 4/5 with SOVA Hagenauer,
+                                      max-log-MAP, SOVA Battail and max-log-MAP. Thirteen DECODE and ENCODE jobs are
+                                      posted at once, so that consecutive decodes change engine, and every result is
+                                      the model's
+``top_map_alg_switch``                Frames wait in the store while slot 0 is committed to another ``ALGORITHM``
+                                      before each of six jobs, and ``GENERATION`` must not change. Each job must latch
+                                      the committed algorithm and match the model's decode with it. Eight trials then
+                                      commit the other algorithm so that the job's check cycle falls 2 cycles before
+                                      to 2 cycles after the first cycle of the new copy, found from ``SLOT_STATUS``
+                                      reads at every setup phase. A job whose check cycle is that first cycle or later
+                                      must decode with the new algorithm, an earlier one with the old (Interface
+                                      specification, sections Configuration slots and Job start). A commit of a new
+                                      ``K`` then advances ``GENERATION``, and both waiting frames complete DESC_ERR
+                                      with check 8
+``top_map_abort``,                    The bodies of ``top_abort``, ``top_bus_err_data`` and ``top_parity`` in
+``top_map_bus_err``,                  max-log-MAP mode, each stopping a decode inside a max-log-MAP half, completing
+``top_map_parity``                    with its status and fetching the next descriptor within the 256-cycle recovery
+                                      bound
+``top_throughput_<build>_map``        The throughput runs of ``top_throughput_large`` and ``top_throughput_small`` in
+                                      max-log-MAP mode, against 18 Mbit/s (large build) and 4.8 Mbit/s (small build)
+``top_throughput_<build>_map_gen``    The same runs with the general inner code
+====================================  ================================================================================
+
 Fault injection
 ---------------
 
@@ -414,10 +466,10 @@ counter read or write as it increments          Concurrent requests       ``regf
 ``HALT_CLEAR`` as the rings halt                Concurrent requests       ``regfile_concurrent``
 ``HALT_CLEAR`` while not halted                 Concurrent requests       ``regfile_access``, ``top_reg_reset``
 ``COMMIT`` writes to two slots                  Configuration slots       ``regfile_slot``
-slot commit as a job latches or uses its slot   Configuration slots,      ``top_commit_during_derive``, ``ctrl_jobs``
-                                                Job start
+slot commit as a job latches or uses its slot   Configuration slots,      ``top_commit_during_derive``, ``ctrl_jobs``,
+                                                Job start                 ``top_map_alg_switch``
 slot commit after capture, before the check     Concurrent requests       ``top_desc_err_gen``, ``ctrl_jobs``,
-                                                                          ``regfile_slot``
+                                                                          ``regfile_slot``, ``top_map_alg_switch``
 commit of the receive slot mid-frame            Concurrent requests       ``top_rx_slot_commit``
 ``RX_SLOT`` changed mid-frame                   Concurrent requests       ``top_slot_crc_alternate``
 receive settings written while receiving        Register access           ``regfile_access``, ``top_reg_reset``

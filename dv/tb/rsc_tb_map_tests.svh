@@ -3,7 +3,7 @@
 localparam logic [3:0] MAP_DESC_READ_ID = 4'd0;
 localparam longint MAP_CHECK_DELAY = 2;
 localparam longint MAP_READ_LATENCY = 12;
-localparam int unsigned MAP_COMMIT_PHASES = 3;
+localparam int unsigned MAP_COMMIT_PHASES = 8;
 localparam int unsigned MAP_WRITE_GAP = 6;
 localparam longint unsigned MAP_EVENT_LIMIT = 20_000;
 localparam int unsigned MAP_COPY_NEW_K = 3;
@@ -112,7 +112,7 @@ endtask
 task automatic measure_commit_end(slot_t copies[4], output longint duration[2]);
   longint low[2] = '{0, 0};
   longint high[2] = '{MAP_EVENT_LIMIT, MAP_EVENT_LIMIT};
-  for (int unsigned phase = 0; phase < MAP_COMMIT_PHASES; phase++) begin
+  for (int unsigned phase = 0; phase < MAP_COMMIT_PHASES && (low[0] != high[0] || low[1] != high[1]); phase++) begin
     bound_commit(copies[1], phase, low[1], high[1]);
     bound_commit(copies[0], phase, low[0], high[0]);
   end
