@@ -27,6 +27,14 @@ Restrictions of the code family
        capping the corrected extrinsics of each segment at the path-metric margin of the boundary states before it
        halved the fixed-point bit errors at 12.5 dB on 144 frames and changed little at 13.0 dB. It is not specified
        or built.
+   * - Max-log-MAP with the general inner code (1 + D^2)/(1 + D + D^2) misses the throughput target on both builds.
+     - At K = 8,192, rate 1/2, exactly 8 iterations and memory latency 40, a job takes 30,051 cycles on the large
+       build, which gives 17.45 Mbit/s against 18 Mbit/s (``make test BUILD=large TEST=top_throughput_large_map_gen``),
+       and 109,937 cycles on the small build, which gives 4.77 Mbit/s against 4.8 Mbit/s (``make test BUILD=small
+       TEST=top_throughput_small_map_gen``). The SOVA engines take 28,339 and 108,225 cycles for the same jobs, so
+       max-log-MAP costs about 100 cycles more per half, in line with its drain of 137 clocks after a stream's last
+       step (Decoding algorithm, section Max-log-MAP engine). With the accumulator, max-log-MAP reaches 18.73 and
+       5.15 Mbit/s. Both tests are listed in ``dv/tests/known_failures.list``.
    * - At K = 8,192 and rate 1/2, N = 16,392 = 2^3 x 3 x 683 admits only ``f2`` of 4,098, 8,196 or 12,294, so the
        quadratic permutation is nearly linear.
      - The interleaver is weak at this size and costs coding gain. The reference model left 54 bit errors in one
