@@ -290,6 +290,9 @@ Test                                  What it checks
 ``top_map_bus_err``,                  max-log-MAP mode, each stopping a decode inside a max-log-MAP half, completing
 ``top_map_parity``                    with its status and fetching the next descriptor within the 256-cycle recovery
                                       bound
+``top_map_abort_iters``               The aborts of ``top_abort_iters`` (both halves of iteration 1, the inner half of
+                                      iteration 3 and the outer half of iteration 4) in max-log-MAP mode, each with the
+                                      ``iters_used`` of the Interface specification
 ``top_throughput_<build>_map``        The throughput runs of ``top_throughput_large`` and ``top_throughput_small`` in
                                       max-log-MAP mode, against 18 Mbit/s (large build) and 4.8 Mbit/s (small build)
 ``top_throughput_<build>_map_gen``    The same runs with the general inner code
