@@ -62,8 +62,12 @@ task automatic check_map_jobs();
 `ifdef RSC_GATE_LEVEL
   fail("the algorithm of each job is read from the extrinsic monitor, which the netlist does not have");
 `else
-  note($sformatf("decode jobs by algorithm: %0d Hagenauer, %0d Battail, %0d max-log-MAP", map_jobs_by_algorithm[0],
-                 map_jobs_by_algorithm[1], map_jobs_by_algorithm[2]));
+  note($sformatf(
+       "decode jobs by algorithm: %0d Hagenauer, %0d Battail, %0d max-log-MAP",
+       map_jobs_by_algorithm[0],
+       map_jobs_by_algorithm[1],
+       map_jobs_by_algorithm[2]
+       ));
   foreach (map_jobs_by_algorithm[a])
   if (a != expected && map_jobs_by_algorithm[a] != 0)
     fail($sformatf("%0d decode jobs ran with algorithm %0d, expected %0d alone", map_jobs_by_algorithm[a], a, expected
@@ -110,7 +114,7 @@ endtask
 
 // Cycles from the COMMIT access to the first cycle of each copy, which a job must take when its check is in that cycle
 task automatic measure_commit_end(slot_t copies[4], output longint duration[2]);
-  longint low[2] = '{0, 0};
+  longint low [2] = '{0, 0};
   longint high[2] = '{MAP_EVENT_LIMIT, MAP_EVENT_LIMIT};
   for (int unsigned phase = 0; phase < MAP_COMMIT_PHASES && (low[0] != high[0] || low[1] != high[1]); phase++) begin
     bound_commit(copies[1], phase, low[1], high[1]);
@@ -140,7 +144,8 @@ task automatic write_at(logic [11:0] address, logic [31:0] value, longint target
   do begin
     @(posedge clk);
   end while (longint'(cycle) + latency < target);
-  if (longint'(cycle) + latency > target) fail($sformatf("write to 0x%03h due at cycle %0d, too late", address, target));
+  if (longint'(cycle) + latency > target)
+    fail($sformatf("write to 0x%03h due at cycle %0d, too late", address, target));
   reg_write(address, value);
 endtask
 
@@ -160,6 +165,7 @@ task automatic alg_trial(int unsigned line, slot_t copies[4], int unsigned from,
   int unsigned iters;
   int unsigned corrected;
   bit take_new;
+  int unsigned expected_copy;
   string name;
   job_t job;
 
@@ -194,9 +200,18 @@ task automatic alg_trial(int unsigned line, slot_t copies[4], int unsigned from,
   check = longint'(map_desc_last[beats]) + MAP_CHECK_DELAY;
   first_new = longint'(map_commit_access[commits]) + duration;
   take_new = check >= first_new;
+  expected_copy = take_new ? to : from;
   name = take_new ? $sformatf("%0d_other", line) : $sformatf("%0d", line);
-  note($sformatf("trial %0d: check cycle %0d, first cycle of copy %0d at %0d (offset %0d, planned %0d), expect copy %0d",
-                 line, check, to, first_new, check - first_new, offset, take_new ? to : from));
+  note($sformatf(
+       "trial %0d: check cycle %0d, first cycle of copy %0d at %0d (offset %0d, planned %0d), expect copy %0d",
+       line,
+       check,
+       to,
+       first_new,
+       check - first_new,
+       offset,
+       expected_copy
+       ));
   if (take_new) begin
     read_other(line, status, iters, corrected);
   end else begin
@@ -216,11 +231,15 @@ task automatic alg_trial(int unsigned line, slot_t copies[4], int unsigned from,
 `endif
   reap(1);
   wait_commit(0, copies[to]);
-  if (!map_latched.exists(job.out_addr))
-    fail($sformatf("trial %0d: the decoder never started the job", line));
-  else if (map_latched[job.out_addr] != copies[take_new ? to : from].algorithm)
-    fail($sformatf("trial %0d: the job latched algorithm %0d, copy %0d has %0d", line, map_latched[job.out_addr],
-                   take_new ? to : from, copies[take_new ? to : from].algorithm));
+  if (!map_latched.exists(job.out_addr)) fail($sformatf("trial %0d: the decoder never started the job", line));
+  else if (map_latched[job.out_addr] != copies[expected_copy].algorithm)
+    fail($sformatf(
+         "trial %0d: the job latched algorithm %0d, copy %0d has %0d",
+         line,
+         map_latched[job.out_addr],
+         expected_copy,
+         copies[expected_copy].algorithm
+         ));
 endtask
 
 // Waiting frames decoded with the ALGORITHM committed before each job, then commits around the check, then a new K
@@ -275,8 +294,8 @@ task automatic test_map_alg_switch();
     post(job);
     reap(1);
     if (!map_latched.exists(job.out_addr) || map_latched[job.out_addr] != copies[case_jobs[line].slot].algorithm)
-      fail($sformatf("job %0d did not latch the committed algorithm %0d", job.index,
-                     copies[case_jobs[line].slot].algorithm));
+      fail($sformatf(
+           "job %0d did not latch the committed algorithm %0d", job.index, copies[case_jobs[line].slot].algorithm));
     if (map_tail_access.size() > tails && map_desc_last.size() > beats) begin
       longint measured = longint'(map_desc_last[beats]) - longint'(map_tail_access[tails]);
       note($sformatf("descriptor's last beat %0d cycles after the SQ_TAIL access", measured));
@@ -298,7 +317,8 @@ task automatic test_map_alg_switch();
     alg_trial(line, copies, from, to, MAP_TRIAL_OFFSETS[trial], duration[to], fetch);
     trial++;
   end
-  if (trial != $size(MAP_TRIAL_OFFSETS)) fail($sformatf("%0d trials run, expected %0d", trial, $size(MAP_TRIAL_OFFSETS)));
+  if (trial != $size(MAP_TRIAL_OFFSETS))
+    fail($sformatf("%0d trials run, expected %0d", trial, $size(MAP_TRIAL_OFFSETS)));
 
   // A new K starts a generation, so both waiting frames give DESC_ERR
   wait_frames(preamble + line + 2, "frames waiting before the commit of a new K");

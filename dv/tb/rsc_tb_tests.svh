@@ -1035,8 +1035,9 @@ function automatic int unsigned inner_read_step(int unsigned i, int unsigned w);
   return (offset + INNER_WARMUP >= w) ? offset + INNER_WARMUP - w : offset + INNER_WARMUP;
 endfunction
 
-// Choose among the words at the start of each bank, which the outer half writes first
-function automatic void pick_o2i_word(output int unsigned bank, output int unsigned word,
+// Choose among the words at the start of each bank, which the outer half writes first, and the lane read first. A read
+// checks only the parity of the lanes it uses, so a flip in the other lane would wait for a later read.
+function automatic void pick_o2i_word(output int unsigned bank, output int unsigned word, output int unsigned lane,
                                       output int unsigned read_step);
   int unsigned n = slot_n(0);
   int unsigned w = n / S;
@@ -1054,6 +1055,7 @@ function automatic void pick_o2i_word(output int unsigned bank, output int unsig
   // Take the word whose earlier read is closest to the target step
   bank = 0;
   word = 0;
+  lane = 0;
   read_step = 0;
   for (int unsigned t = 0; t < S; t++) begin
     for (int unsigned offset = 0; offset < 2 * INNER_WARMUP && offset + 1 < w; offset += 2) begin
@@ -1065,6 +1067,7 @@ function automatic void pick_o2i_word(output int unsigned bank, output int unsig
         best = distance;
         bank = t;
         word = offset / 2;
+        lane = (second < first) ? 1 : 0;
         read_step = step;
       end
     end
@@ -1122,6 +1125,7 @@ task automatic test_parity();
   int unsigned buffer;
   int unsigned bank;
   int unsigned word;
+  int unsigned lane;
   int unsigned position;
   int unsigned read_step;
   job_t job;
@@ -1222,9 +1226,10 @@ task automatic test_parity();
   end
 
   // Model job frame 0 with an E_o2i bit flipped at the end of iteration 2, then job frame 1
-  pick_o2i_word(bank, word, read_step);
-  position = $urandom_range(LLR_W - 1);
-  note($sformatf("E_o2i bank %0d word %0d, first read about %0d steps into the inner half", bank, word, read_step));
+  pick_o2i_word(bank, word, lane, read_step);
+  position = lane * LLR_W + $urandom_range(LLR_W - 1);
+  note($sformatf("E_o2i bank %0d word %0d lane %0d, first read about %0d steps into the inner half", bank, word, lane,
+                 read_step));
   wait_frames(captured + 1, "model job frame 0");
   serial = jobs.size();
   job = new_job(OP_DECODE, 0, field[0][0], 2'(field[0][1]));
