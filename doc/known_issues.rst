@@ -132,7 +132,8 @@ are caught after the testbenches were extended, and the three below survive.
        changes LLRs where a bit value has no counted edge, for example the tail input or a code bit that depends only
        on the state next to a known start, and there the empty value 1023 becomes a few hundred. At scale 2 that
        changes many extrinsics. At scales of 12 and above the extrinsic mostly clips to 31 either way, so a top-level
-       case at the default scale is a weak check of the flags.
+       case at the default scale is a weak check of the flags. ``top_map_low_scale`` decodes with the state-only code
+       bit at scale 2, but whether its frames reach an LLR that a missing flag changes was not measured.
    * - The random top-level tests never draw an outer code with a code bit that depends only on the state.
      - ``dv/tb/rsc_tb_random.py`` draws feedforward generators with a constant term, and the named code ``ff_7_6``
        (1 + D + D^2, D + D^2) is kept out of its draw so that existing seeds keep their draws. Such codes are covered

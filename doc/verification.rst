@@ -271,6 +271,8 @@ Test                                  What it checks
                                       runs from state 0 with the boundary chain and the correction pass
 ``top_map_state_output``              The outer code (1 + D + D^2, D + D^2), whose second code bit depends only on the
                                       state
+``top_map_low_scale``                 The same outer code at ``SCALE`` 2, with no stop condition, so that the extrinsics
+                                      stay below their clip and show the LLRs that the unreachable-state flags change
 ``top_map_loopback``                  The rate 1/2 loopback of ``top_loopback_1_2`` in max-log-MAP mode
 ``top_map_mixed``                     Four slots with the same ``N`` at rates 1/2 to 4/5 with SOVA Hagenauer,
                                       max-log-MAP, SOVA Battail and max-log-MAP. Thirteen DECODE and ENCODE jobs are

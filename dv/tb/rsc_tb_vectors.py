@@ -51,6 +51,9 @@ CASES = {
     "map_general": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=8, stop=1, ebn0=10.0, inner="rec_4_n",
                         algorithm=2),
     "map_state_output": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=6, stop=1, outer="ff_7_6", algorithm=2),
+    # Scale 2 keeps the extrinsics below the clip, so the LLRs that the unreachable-state flags change reach them
+    "map_low_scale": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=4, stop=0, outer="ff_7_6", scale=2,
+                          algorithm=2),
 }
 
 
@@ -74,7 +77,8 @@ def main():
     engines = BUILDS[args.build]
     rng = np.random.default_rng(args.seed)
     crc_len = spec["crc"]
-    slot = qpp.slot_for(spec["k"], spec["rate"], crc_len, algorithm=algorithm, seed=args.seed)
+    slot = qpp.slot_for(spec["k"], spec["rate"], crc_len, scale=spec.get("scale", 12), algorithm=algorithm,
+                        seed=args.seed)
     if slot.n % engines:
         sys.exit("S = %d does not divide N = %d" % (engines, slot.n))
     outer_name = spec.get("outer", codes.DEFAULT_OUTER)
