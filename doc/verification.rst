@@ -330,8 +330,9 @@ from the code bits of an ENCODE job, so that the word has been written by the jo
 ============================  ===========================================================================================
 Test                          What it checks
 ============================  ===========================================================================================
-``top_parity``                an ``E_o2i`` data bit flipped late in iteration 2 of a model case, then frame-buffer data
-                              bits flipped before two jobs, each followed by a clean decode
+``top_parity``                an ``E_o2i`` data bit flipped late in iteration 2 of a model case, in the lane of its
+                              word that the inner half reads first, then frame-buffer data bits flipped before two
+                              jobs, each followed by a clean decode
 ``top_parity_memories``       a data bit and the parity bit of each memory: the frame buffer in iterations 1 and 2,
                               ``E_o2i`` in iterations 2 and 3, ``E_i2o`` in iterations 1 and 2, both decision buffers
                               (iterations 1 to 3) and the encoder interleaver. Each job must complete once with
