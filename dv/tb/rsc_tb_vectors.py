@@ -17,7 +17,7 @@ from rsc_tb_trace import write_trace  # noqa: E402
 EBN0_DEFAULT = 3.0
 
 # Case table: K, rate, CRC length, frames, max_iter, stop mask (bit 0 CRC, bit 1 STABLE), Eb/N0 and options, among
-# them the slot algorithm (0 and 1 SOVA, 2 max-log-MAP)
+# them the codes and the slot algorithm (0 and 1 SOVA, 2 max-log-MAP)
 CASES = {
     "decode_single": dict(k=1024, rate="1/2", crc=16, jobs=1, max_iter=8, stop=3),
     "decode_b2b": dict(k=512, rate="1/2", crc=24, jobs=4, max_iter=6, stop=3),
@@ -42,6 +42,24 @@ CASES = {
     "largest_k_3_4": dict(k={8: 8192, 2: 8192}, rate="3/4", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.5,
                           outer="rsc_1_5_7"),
     "largest_k_4_5": dict(k={8: 8188, 2: 8191}, rate="4/5", crc=16, jobs=2, max_iter=6, stop=1, ebn0=4.5),
+    # Max-log-MAP decodes, the rate 3/4 mask with the systematic outer code
+    "map_rate_1_2": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=6, stop=1, algorithm=2),
+    "map_rate_2_3": dict(k=1020, rate="2/3", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.0, algorithm=2),
+    "map_rate_3_4": dict(k=1022, rate="3/4", crc=16, jobs=2, max_iter=6, stop=1, ebn0=3.5, outer="rsc_1_5_7",
+                         algorithm=2),
+    "map_rate_4_5": dict(k=1020, rate="4/5", crc=16, jobs=2, max_iter=6, stop=1, ebn0=4.0, algorithm=2),
+    "map_stop_crc": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=12, stop=1, ebn0=2.0, algorithm=2),
+    "map_stop_stable": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=12, stop=2, ebn0=2.0, algorithm=2),
+    "map_iter_limit": dict(k=1024, rate="1/2", crc=24, jobs=2, max_iter=5, stop=0, ebn0=1.5, algorithm=2),
+    "map_k64": dict(k=64, rate="1/2", crc=16, jobs=3, max_iter=8, stop=3, ebn0=3.0, algorithm=2),
+    "map_k8192": dict(k=8192, rate="1/2", crc=32, jobs=1, max_iter=6, stop=1, ebn0=2.5, algorithm=2),
+    "map_k8188": dict(k=8188, rate="1/2", crc=32, jobs=1, max_iter=6, stop=1, ebn0=2.5, algorithm=2),
+    "map_general": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=8, stop=1, ebn0=10.0, inner="rec_4_n",
+                        algorithm=2),
+    "map_state_output": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=6, stop=1, outer="ff_7_6", algorithm=2),
+    # Scale 2 keeps the extrinsics below the clip, so the LLRs that the unreachable-state flags change reach them
+    "map_low_scale": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=4, stop=0, outer="ff_7_6", scale=2,
+                          algorithm=2),
 }
 
 
@@ -66,7 +84,8 @@ def main():
     rng = np.random.default_rng(args.seed)
     crc_len = spec["crc"]
     k = spec["k"][engines] if isinstance(spec["k"], dict) else spec["k"]
-    slot = qpp.slot_for(k, spec["rate"], crc_len, algorithm=algorithm, seed=args.seed)
+    slot = qpp.slot_for(k, spec["rate"], crc_len, scale=spec.get("scale", 12), algorithm=algorithm,
+                        seed=args.seed)
     if slot.n % engines:
         sys.exit("S = %d does not divide N = %d" % (engines, slot.n))
     outer_name = spec.get("outer", codes.DEFAULT_OUTER)
