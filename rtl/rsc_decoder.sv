@@ -341,6 +341,7 @@ module rsc_decoder
   logic push_owned;
   logic push_final0;
   logic push_final1;
+  logic read_failed;
   logic data_done;
   logic rd_parity_err;
   mem_id_e rd_parity_mem;
@@ -368,6 +369,7 @@ module rsc_decoder
       .push_owned    (push_owned),
       .push_final0   (push_final0),
       .push_final1   (push_final1),
+      .read_failed   (read_failed),
       .data_done     (data_done),
       .parity_err    (rd_parity_err),
       .parity_mem    (rd_parity_mem),
@@ -414,6 +416,7 @@ module rsc_decoder
         .push_owned  (push_owned),
         .push_final0 (push_final0),
         .push_final1 (push_final1),
+        .read_failed (read_failed),
         .data_done   (data_done),
         .step_valid  (gear_valid),
         .step_first  (gear_first),

@@ -239,6 +239,7 @@ module rsc_inner_pass
   logic [S-1:0] data_flip;
   logic [S-1:0][LANE_W-1:0] data_bank;
   logic [W_W-1:0] data_offset;
+  logic [S-1:0] o2i_bad;
   logic write_valid;
   logic write_last;
   llr_t [S-1:0] write_value;
@@ -258,7 +259,8 @@ module rsc_inner_pass
       read_last   <= pass_run && !kill && last_position;
       data_valid  <= read_valid && !kill;
       data_last   <= read_last && !kill;
-      write_valid <= data_valid && !kill;
+      // Drop every lane's write of a failing read, because the lanes write together
+      write_valid <= data_valid && !kill && o2i_bad == '0;
       write_last  <= data_last && !kill;
     end
   end
@@ -312,8 +314,6 @@ module rsc_inner_pass
   end
 
   // Check parity of every word read
-  logic [S-1:0] o2i_bad;
-
   always_comb begin
     for (int b = 0; b < S; b++) begin
       o2i_bad[b] = data_valid && o2i_parity_err[b][data_odd];

@@ -267,6 +267,20 @@ module rsc_inner_sched
       .prior(lane_prior)
   );
 
+  // Drop the step of every lane from a failing read until the next half. A channel read names
+  // only its lowest failing bank, and the kill comes two clocks later, after the next step of a
+  // lane whose first step was dropped.
+  logic read_failed;
+  logic halted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      halted <= 1'b0;
+    end else if (read_failed) begin
+      halted <= 1'b1;
+    end
+  end
+
   // Present one step per lane to the engines
   logic [S-1:0][FLUSH_W-1:0] flush_left;
 
@@ -275,7 +289,7 @@ module rsc_inner_sched
       step_valid <= '0;
       flush_left <= '0;
     end else begin
-      step_valid <= kill ? '0 : stage[1].valid;
+      step_valid <= (kill || read_failed || halted) ? '0 : stage[1].valid;
       for (int t = 0; t < S; t++) begin
         if (kill) begin
           flush_left[t] <= '0;
@@ -327,11 +341,13 @@ module rsc_inner_sched
     end
   end
 
+  assign read_failed = |{llr_bad, o2i_bad};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_err <= 1'b0;
     end else begin
-      parity_err <= |{llr_bad, o2i_bad};
+      parity_err <= read_failed;
     end
   end
 

@@ -29,6 +29,7 @@ module rsc_outer_gearbox
     input  logic       push_owned,
     input  logic       push_final0,
     input  logic       push_final1,
+    input  logic       read_failed,
     input  logic       data_done,
 
     // Engine steps
@@ -160,6 +161,18 @@ module rsc_outer_gearbox
     end
   end
 
+  // Present no step from a failing read of the reader until the next half, because the failing
+  // value can reach the head of the FIFO in the next clock, ahead of the kill
+  logic halted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      halted <= 1'b0;
+    end else if (read_failed) begin
+      halted <= 1'b1;
+    end
+  end
+
   // Count the flush clocks
   logic [FLUSH_W-1:0] flush_left;
 
@@ -168,7 +181,7 @@ module rsc_outer_gearbox
       step_valid <= 1'b0;
       flush_left <= '0;
     end else begin
-      step_valid <= emit && !kill;
+      step_valid <= emit && !kill && !halted;
       if (kill) begin
         flush_left <= '0;
       end else if (step_valid && step_last) begin

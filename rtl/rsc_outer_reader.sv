@@ -33,6 +33,7 @@ module rsc_outer_reader
     output logic              push_owned,
     output logic              push_final0,
     output logic              push_final1,
+    output logic              read_failed,
     output logic              data_done,
 
     // Parity errors
@@ -198,11 +199,13 @@ module rsc_outer_reader
     end
   end
 
+  assign read_failed = |bad;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_err <= 1'b0;
     end else begin
-      parity_err <= |bad;
+      parity_err <= read_failed;
     end
   end
 
