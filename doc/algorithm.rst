@@ -540,6 +540,11 @@ decisions are written to memory.
 ``corrected_bits`` counts the positions ``i`` of the last completed inner half whose hard output decision differs from the
 hard decision of the stored channel LLR of symbol ``i``.
 
+A read that fails its parity check stops the job with PARITY (Interface specification, section Errors), and its value
+never reaches an engine. From the first clock in which that value could be presented, the running half presents no step
+to any engine, and the correction pass writes no lane of that read. The kill that follows drops the stream of every
+engine.
+
 Slot derivations
 ----------------
 

@@ -69,15 +69,10 @@ Errors and recovery
 
    * - Issue
      - Reason and status
-   * - ``top_parity_memories`` fails on the small build with seed 4 (``make test BUILD=small
-       TEST=top_parity_memories SEED=4``).
-     - Its ``E_o2i`` data case flips bit 11, the sign bit of lane 1, of a word whose lane 1 holds 0, so the read
-       returns -32. The inner half presents the step to the engine in the clock after the read, while the parity
-       error reaches the iteration controller one clock later and the kill one more, so the engine takes the value
-       and the SISO checker's assertion that no engine input is -32 fires. Dropping the steps of a read that fails
-       its parity check would keep the value out of the engine. The test passes with the other seeds from 1 to 10
-       on both builds, seed 1 included, and the tree before the recovery bound change was not run with this seed,
-       so it is not listed in ``dv/tests/known_failures.list``.
+   * - A value that reaches an engine after a failing read is detected only when it is -32 at a SOVA engine input.
+     - The SISO checker's ``a_llr_range`` is the only check of the values an engine takes, the max-log-MAP checker has
+       none, and the parity tests run SOVA slots only. Any other flipped data bit gives a legal LLR, and a job that
+       ends with PARITY is compared with the model only up to its last completed outer half.
    * - The parity tests take the first read of a flipped word at its RAM port as the failing read.
      - A read of ``E_o2i`` or ``E_i2o`` checks only the lanes it uses, and the port does not show the lane. The
        ``E_o2i`` targets are chosen so that the flipped lane is read first, and the ``E_i2o`` targets are not. When

@@ -379,6 +379,10 @@ A flipped bit in a word that the job later reads makes the job complete with PAR
 bit must lie in a value that the read uses. The error log names the memory and gives the buffer in address bit 20, the
 bank in bits 19 to 16 and the word in bits 15 to 0.
 
+A flipped sign bit turns a stored 0 into -32, which the SISO checker's ``a_llr_range`` rejects at every SOVA engine
+input, so such a case also checks that a failing read never reaches an engine (see Known issues for what this leaves
+unchecked).
+
 In ``rsc_tb_top`` every path into these instances is in one generate block of ``dv/tb/rsc_tb_tests.svh``, which
 applies a list of flips in one cycle. A test times a flip from the half boundaries that the extrinsic monitor sees, or
 from the code bits of an ENCODE job, so that the word has been written by the job and has not yet been read.
