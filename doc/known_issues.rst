@@ -77,10 +77,11 @@ Errors and recovery
 
    * - Issue
      - Reason and status
-   * - A value that reaches an engine after a failing read is detected only when it is -32 at a SOVA engine input.
-     - The SISO checker's ``a_llr_range`` is the only check of the values an engine takes, the max-log-MAP checker has
-       none, and the parity tests run SOVA slots only. Any other flipped data bit gives a legal LLR, and a job that
-       ends with PARITY is compared with the model only up to its last completed outer half.
+   * - A value that reaches an engine after a failing read is detected only when it is -32 at an engine input.
+     - The ``a_llr_range`` assertions of the SISO and max-log-MAP checkers are the only checks of the values an engine
+       takes (``top_parity`` and ``top_map_parity`` run the parity cases with both engines). Any other flipped data bit
+       gives a legal LLR, and a job that ends with PARITY is compared with the model only up to its last completed
+       outer half.
    * - The parity tests take the first read of a flipped word at its RAM port as the failing read.
      - A read of ``E_o2i`` or ``E_i2o`` checks only the lanes it uses, and the port does not show the lane. The
        ``E_o2i`` targets are chosen so that the flipped lane is read first, and the ``E_i2o`` targets are not. When

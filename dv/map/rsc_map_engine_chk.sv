@@ -12,6 +12,8 @@ module rsc_map_engine_chk
     input logic in_last,
     input logic in_end,
     input logic [SISO_TAG_W-1:0] in_tag,
+    input llr_t in_llr_a,
+    input llr_t in_llr_b,
     input logic kill,
     input logic busy,
     input logic out_valid,
@@ -44,8 +46,15 @@ module rsc_map_engine_chk
   localparam int unsigned LAG = 4 * MAP_WINDOW;
   localparam int unsigned PIPELINE = 9;
 
+  localparam llr_t LLR_NEVER = llr_t'(-LLR_MAX - 1);
+
   typedef logic [MAP_COUNT_W-1:0] count_t;
   typedef logic [MAP_REACH_W-1:0] reach_t;
+
+  a_llr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid |-> in_llr_a != LLR_NEVER && in_llr_b != LLR_NEVER)
+  else $error("LLR of -32 at the engine input");
 
   // Follow the stream at the step interface
   logic drop;
@@ -279,6 +288,8 @@ bind rsc_map_engine rsc_map_engine_chk u_map_engine_chk (
     .in_last       (siso.in_last),
     .in_end        (siso.in_end),
     .in_tag        (siso.in_tag),
+    .in_llr_a      (siso.in_llr_a),
+    .in_llr_b      (siso.in_llr_b),
     .kill          (siso.kill),
     .busy          (siso.busy),
     .out_valid     (siso.out_valid),
