@@ -155,48 +155,22 @@ module tb_regfile #(
   // Drive the setup and access phases, from a falling edge
   task automatic apb_phases(input bit write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [31:0] rdata, output bit slverr);
-    apb_psel = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite = write;
-    apb_paddr = address;
-    apb_pwdata = data;
-    apb_pstrb = write ? strobe : 4'h0;
-    @(negedge clk);
-    apb_penable = 1'b1;
-    @(posedge clk);
-    check(apb_pready === 1'b1, $sformatf("pready high in the access phase at 0x%03h", address));
-    rdata  = apb_prdata;
-    slverr = apb_pslverr;
-    #1;
-    apb_psel = 1'b0;
-    apb_penable = 1'b0;
-    apb_pwrite = 1'b0;
+    steps.apb_phases(write, address, data, strobe, rdata, slverr);
   endtask
 
   task automatic apb_write(input logic [11:0] address, input logic [31:0] data,
                            input bit expect_error = 1'b0);
-    logic [31:0] rdata;
-    bit slverr;
-    apb_transfer(1'b1, address, data, 4'hF, rdata, slverr);
-    check(slverr == expect_error, $sformatf(
-          "write 0x%08h to 0x%03h: pslverr %0d, expected %0d", data, address, slverr, expect_error
-          ));
+    steps.apb_write(address, data, expect_error);
   endtask
 
   task automatic apb_read(input logic [11:0] address, output logic [31:0] data,
                           input bit expect_error = 1'b0);
-    bit slverr;
-    apb_transfer(1'b0, address, 32'h0, 4'h0, data, slverr);
-    check(slverr == expect_error, $sformatf(
-          "read of 0x%03h: pslverr %0d, expected %0d", address, slverr, expect_error));
+    steps.apb_read(address, data, expect_error);
   endtask
 
   task automatic apb_expect(input logic [11:0] address, input logic [31:0] expected,
                             input string what);
-    logic [31:0] data;
-    apb_read(address, data);
-    check(data == expected, $sformatf(
-          "%s at 0x%03h reads 0x%08h, expected 0x%08h", what, address, data, expected));
+    steps.apb_expect(address, expected, what);
   endtask
 
   // Register map of the specification
@@ -455,8 +429,10 @@ module tb_regfile #(
     rx_if.sync_state = SYNC_SEARCH;
 
     $display("access: abort and halt release pulses");
-    abort_pulses = 0;
-    halt_clear_pulses = 0;
+    // Clear the counters with nonblocking writes like their monitor's, as Verilator rejects a mix of both kinds
+    // from a class method
+    abort_pulses <= 0;
+    halt_clear_pulses <= 0;
     apb_write(REG_ABORT, 32'h0000_1234);
     tick(2);
     check(abort_pulses == 0, "ABORT without VALID gives no pulse");
@@ -566,92 +542,7 @@ module tb_regfile #(
   logic [NUM_SLOTS-1:0][GEN_W-1:0] generation_seen;
 
   task automatic commit_and_check(int slot, slot_cfg_t cfg, string label);
-    slot_derived_t expected;
-    slot_derived_t actual;
-    slot_cfg_t active;
-    logic [31:0] status;
-    int unsigned cycles;
-    bit usable;
-    logic [CRC_MAX_W-1:0] poly_mask;
-
-    write_slot(slot, cfg);
-    apb_write(slot_addr(slot, SLOT_OFS_COMMIT), 32'h1);
-    apb_read(slot_addr(slot, SLOT_OFS_STATUS), status);
-    check(status[SLOT_ST_BUSY], $sformatf("%s: BUSY after COMMIT", label));
-    apb_write(slot_addr(slot, SLOT_OFS_K), 32'd100, 1'b1);
-    apb_write(slot_addr(slot, SLOT_OFS_COMMIT), 32'h1, 1'b1);
-    apb_expect(slot_addr(slot, SLOT_OFS_K), 32'(cfg.k), "shadow K during its commit");
-    wait_slot(slot, cycles);
-    check(cycles <= COMMIT_LIMIT, $sformatf("%s: commit took %0d cycles", label, cycles));
-
-    expected = derive(cfg, S);
-    usable = expected.valid && expected.s_divides_n;
-    generation_seen[slot] = generation_seen[slot] + 1'b1;
-    apb_read(slot_addr(slot, SLOT_OFS_STATUS), status);
-    check(
-        status == {1'b0, 15'(expected.n), generation_seen[slot], 4'b0, 1'b0, expected.s_divides_n,
-                     expected.valid, 1'b1},
-        $sformatf(
-        "%s: SLOT_STATUS 0x%08h (N %0d valid %0d S|N %0d)",
-        label,
-        status,
-        expected.n,
-        expected.valid,
-        expected.s_divides_n
-        ));
-
-    select_slot(slot);
-    actual = cfg_if.slot_der;
-    check(actual.generation == generation_seen[slot], $sformatf("%s: generation", label));
-    actual.generation = '0;
-    if (usable) begin
-      check(actual == expected, $sformatf("%s: derived values differ from the reference", label));
-      if (actual != expected) begin
-        $display("  n %0d/%0d w %0d/%0d off_pi %0d/%0d off_delta %0d/%0d dd %0d.%0d/%0d.%0d",
-                 actual.n, expected.n, actual.w, expected.w, actual.qpp_off_pi,
-                 expected.qpp_off_pi, actual.qpp_off_delta, expected.qpp_off_delta,
-                 actual.qpp_bank_dd, actual.qpp_off_dd, expected.qpp_bank_dd, expected.qpp_off_dd);
-        $display("  bank_pi %h/%h bank_delta %h/%h", actual.qpp_bank_pi, expected.qpp_bank_pi,
-                 actual.qpp_bank_delta, expected.qpp_bank_delta);
-        $display("  rd_step %h/%h rd_phase %h/%h own %h/%h", actual.rd_step, expected.rd_step,
-                 actual.rd_phase, expected.rd_phase, actual.own_step, expected.own_step);
-        $display("  enc %0d %0d / %0d %0d", actual.enc_delta0, actual.enc_dd, expected.enc_delta0,
-                 expected.enc_dd);
-      end
-    end else begin
-      check(
-          actual.n == expected.n && actual.valid == expected.valid
-            && actual.s_divides_n == expected.s_divides_n,
-          $sformatf("%s: N, VALID and S_DIVIDES_N of an unusable slot", label));
-    end
-
-    case (cfg.crc_len)
-      CRC_16:  poly_mask = 32'h0000_FFFF;
-      CRC_24:  poly_mask = 32'h00FF_FFFF;
-      CRC_32:  poly_mask = 32'hFFFF_FFFF;
-      default: poly_mask = 32'h0;
-    endcase
-    active = cfg;
-    active.crc_poly = cfg.crc_poly & poly_mask;
-    check(cfg_if.slot_cfg == active, $sformatf("%s: active copy", label));
-    check(cfg_if.slot_committed, $sformatf("%s: committed flag", label));
-
-    if (slot_log != 0) begin
-      $fdisplay(slot_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", S, cfg.k,
-                cfg.punct_period, cfg.punct_mask, cfg.qpp_f1, cfg.qpp_f2, crc_length(cfg.crc_len),
-                cfg.crc_poly, cfg.scale, cfg_if.slot_der.valid, cfg_if.slot_der.s_divides_n,
-                cfg_if.slot_der.n, usable);
-      if (usable) begin
-        $fdisplay(slot_log, "  %0d %0d %0d %0d %0d %0d %0d %0d", actual.w, actual.enc_delta0,
-                  actual.enc_dd, actual.qpp_off_pi, actual.qpp_off_delta, actual.qpp_off_dd,
-                  actual.qpp_bank_dd, 0);
-        for (int t = 0; t < S; t++) begin
-          $fdisplay(slot_log, "  %0d %0d %0d %0d %0d", actual.qpp_bank_pi[t],
-                    actual.qpp_bank_delta[t], actual.rd_step[t], actual.rd_phase[t],
-                    actual.own_step[t]);
-        end
-      end
-    end
+    steps.commit_and_check(slot, cfg, label);
   endtask
 
   task automatic test_slot();
@@ -979,24 +870,7 @@ module tb_regfile #(
 
   task automatic commit_table(bit inner, table_t rows, int nu, string label,
                               output trellis_t result);
-    trellis_t expected;
-    int unsigned cycles;
-    logic [31:0] status;
-
-    load_table(inner, rows, nu);
-    apb_write(REG_TABLE_COMMIT, inner ? 32'h2 : 32'h1);
-    wait_tables(cycles);
-    check(cycles <= TABLE_LIMIT, $sformatf("%s: table commit took %0d cycles", label, cycles));
-    expected = renumber(rows, nu, inner);
-    result   = inner ? cfg_if.trellis_inner : cfg_if.trellis_outer;
-    check(result == expected, $sformatf("%s: trellis %h, expected %h", label, result, expected));
-    apb_read(REG_TABLE_STATUS, status);
-    check(status[inner?1 : 0] == expected.valid, $sformatf("%s: TABLE_STATUS valid bit", label));
-    if (table_log != 0) begin
-      $fwrite(table_log, "%0d %0d", inner, nu);
-      for (int e = 0; e < EDGES_MAX; e++) $fwrite(table_log, " %0d", rows[e]);
-      $fwrite(table_log, " %h\n", result);
-    end
+    steps.commit_table(inner, rows, nu, label, result);
   endtask
 
   task automatic test_trellis();
@@ -2011,6 +1885,207 @@ module tb_regfile #(
     meet_level(1'b0, "STATUS.BUSY");
   endtask
 
+  // Steps that the tests take many times, as class methods, because Verilator inlines a module task at every
+  // call and would otherwise build each test into one very large C++ function
+  class test_steps;
+    task apb_phases(input bit write, input logic [11:0] address, input logic [31:0] data,
+                    input logic [3:0] strobe, output logic [31:0] rdata, output bit slverr);
+      apb_psel = 1'b1;
+      apb_penable = 1'b0;
+      apb_pwrite = write;
+      apb_paddr = address;
+      apb_pwdata = data;
+      apb_pstrb = write ? strobe : 4'h0;
+      @(negedge clk);
+      apb_penable = 1'b1;
+      @(posedge clk);
+      check(apb_pready === 1'b1, $sformatf("pready high in the access phase at 0x%03h", address));
+      rdata  = apb_prdata;
+      slverr = apb_pslverr;
+      #1;
+      apb_psel = 1'b0;
+      apb_penable = 1'b0;
+      apb_pwrite = 1'b0;
+    endtask
+
+    task apb_write(input logic [11:0] address, input logic [31:0] data,
+                   input bit expect_error = 1'b0);
+      logic [31:0] rdata;
+      bit slverr;
+      apb_transfer(1'b1, address, data, 4'hF, rdata, slverr);
+      check(slverr == expect_error, $sformatf(
+            "write 0x%08h to 0x%03h: pslverr %0d, expected %0d", data, address, slverr, expect_error
+            ));
+    endtask
+
+    task apb_read(input logic [11:0] address, output logic [31:0] data,
+                  input bit expect_error = 1'b0);
+      bit slverr;
+      apb_transfer(1'b0, address, 32'h0, 4'h0, data, slverr);
+      check(slverr == expect_error, $sformatf(
+            "read of 0x%03h: pslverr %0d, expected %0d", address, slverr, expect_error));
+    endtask
+
+    task apb_expect(input logic [11:0] address, input logic [31:0] expected,
+                    input string what);
+      logic [31:0] data;
+      apb_read(address, data);
+      check(data == expected, $sformatf(
+            "%s at 0x%03h reads 0x%08h, expected 0x%08h", what, address, data, expected));
+    endtask
+
+    task commit_and_check(int slot, slot_cfg_t cfg, string label);
+      slot_derived_t expected;
+      slot_derived_t actual;
+      slot_cfg_t active;
+      logic [31:0] status;
+      int unsigned cycles;
+      bit usable;
+      logic [CRC_MAX_W-1:0] poly_mask;
+
+      write_slot(slot, cfg);
+      apb_write(slot_addr(slot, SLOT_OFS_COMMIT), 32'h1);
+      apb_read(slot_addr(slot, SLOT_OFS_STATUS), status);
+      check(status[SLOT_ST_BUSY], $sformatf("%s: BUSY after COMMIT", label));
+      apb_write(slot_addr(slot, SLOT_OFS_K), 32'd100, 1'b1);
+      apb_write(slot_addr(slot, SLOT_OFS_COMMIT), 32'h1, 1'b1);
+      apb_expect(slot_addr(slot, SLOT_OFS_K), 32'(cfg.k), "shadow K during its commit");
+      wait_slot(slot, cycles);
+      check(cycles <= COMMIT_LIMIT, $sformatf("%s: commit took %0d cycles", label, cycles));
+
+      expected = derive(cfg, S);
+      usable = expected.valid && expected.s_divides_n;
+      generation_seen[slot] = generation_seen[slot] + 1'b1;
+      apb_read(slot_addr(slot, SLOT_OFS_STATUS), status);
+      check(
+          status == {1'b0, 15'(expected.n), generation_seen[slot], 4'b0, 1'b0, expected.s_divides_n,
+                       expected.valid, 1'b1},
+          $sformatf(
+          "%s: SLOT_STATUS 0x%08h (N %0d valid %0d S|N %0d)",
+          label,
+          status,
+          expected.n,
+          expected.valid,
+          expected.s_divides_n
+          ));
+
+      select_slot(slot);
+      actual = cfg_if.slot_der;
+      check(actual.generation == generation_seen[slot], $sformatf("%s: generation", label));
+      actual.generation = '0;
+      if (usable) begin
+        check(actual == expected, $sformatf("%s: derived values differ from the reference", label));
+        if (actual != expected) begin
+          $display("  n %0d/%0d w %0d/%0d off_pi %0d/%0d off_delta %0d/%0d dd %0d.%0d/%0d.%0d",
+                   actual.n, expected.n, actual.w, expected.w, actual.qpp_off_pi,
+                   expected.qpp_off_pi, actual.qpp_off_delta, expected.qpp_off_delta,
+                   actual.qpp_bank_dd, actual.qpp_off_dd, expected.qpp_bank_dd, expected.qpp_off_dd);
+          $display("  bank_pi %h/%h bank_delta %h/%h", actual.qpp_bank_pi, expected.qpp_bank_pi,
+                   actual.qpp_bank_delta, expected.qpp_bank_delta);
+          $display("  rd_step %h/%h rd_phase %h/%h own %h/%h", actual.rd_step, expected.rd_step,
+                   actual.rd_phase, expected.rd_phase, actual.own_step, expected.own_step);
+          $display("  enc %0d %0d / %0d %0d", actual.enc_delta0, actual.enc_dd, expected.enc_delta0,
+                   expected.enc_dd);
+        end
+      end else begin
+        check(
+            actual.n == expected.n && actual.valid == expected.valid
+              && actual.s_divides_n == expected.s_divides_n,
+            $sformatf("%s: N, VALID and S_DIVIDES_N of an unusable slot", label));
+      end
+
+      case (cfg.crc_len)
+        CRC_16:  poly_mask = 32'h0000_FFFF;
+        CRC_24:  poly_mask = 32'h00FF_FFFF;
+        CRC_32:  poly_mask = 32'hFFFF_FFFF;
+        default: poly_mask = 32'h0;
+      endcase
+      active = cfg;
+      active.crc_poly = cfg.crc_poly & poly_mask;
+      check(cfg_if.slot_cfg == active, $sformatf("%s: active copy", label));
+      check(cfg_if.slot_committed, $sformatf("%s: committed flag", label));
+
+      if (slot_log != 0) begin
+        $fdisplay(slot_log, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", S, cfg.k,
+                  cfg.punct_period, cfg.punct_mask, cfg.qpp_f1, cfg.qpp_f2, crc_length(cfg.crc_len),
+                  cfg.crc_poly, cfg.scale, cfg_if.slot_der.valid, cfg_if.slot_der.s_divides_n,
+                  cfg_if.slot_der.n, usable);
+        if (usable) begin
+          $fdisplay(slot_log, "  %0d %0d %0d %0d %0d %0d %0d %0d", actual.w, actual.enc_delta0,
+                    actual.enc_dd, actual.qpp_off_pi, actual.qpp_off_delta, actual.qpp_off_dd,
+                    actual.qpp_bank_dd, 0);
+          for (int t = 0; t < S; t++) begin
+            $fdisplay(slot_log, "  %0d %0d %0d %0d %0d", actual.qpp_bank_pi[t],
+                      actual.qpp_bank_delta[t], actual.rd_step[t], actual.rd_phase[t],
+                      actual.own_step[t]);
+          end
+        end
+      end
+    endtask
+
+    task commit_table(bit inner, table_t rows, int nu, string label,
+                      output trellis_t result);
+      trellis_t expected;
+      int unsigned cycles;
+      logic [31:0] status;
+
+      load_table(inner, rows, nu);
+      apb_write(REG_TABLE_COMMIT, inner ? 32'h2 : 32'h1);
+      wait_tables(cycles);
+      check(cycles <= TABLE_LIMIT, $sformatf("%s: table commit took %0d cycles", label, cycles));
+      expected = renumber(rows, nu, inner);
+      result   = inner ? cfg_if.trellis_inner : cfg_if.trellis_outer;
+      check(result == expected, $sformatf("%s: trellis %h, expected %h", label, result, expected));
+      apb_read(REG_TABLE_STATUS, status);
+      check(status[inner?1 : 0] == expected.valid, $sformatf("%s: TABLE_STATUS valid bit", label));
+      if (table_log != 0) begin
+        $fwrite(table_log, "%0d %0d", inner, nu);
+        for (int e = 0; e < EDGES_MAX; e++) $fwrite(table_log, " %0d", rows[e]);
+        $fwrite(table_log, " %h\n", result);
+      end
+    endtask
+  endclass
+
+  test_steps steps = new;
+
+  // Call each test from its own class method. Verilator inlines a module task into its caller but keeps a
+  // class method as a C++ function of its own, so the tests do not all land in the function of the main block.
+  class test_runner;
+    task run_access();
+      test_access();
+    endtask
+
+    task run_slot();
+      test_slot();
+    endtask
+
+    task run_trellis();
+      test_trellis();
+    endtask
+
+    task run_trellis_classes();
+      test_trellis_classes();
+    endtask
+
+    task run_irq();
+      test_irq();
+    endtask
+
+    task run_stats();
+      test_stats();
+    endtask
+
+    task run_concurrent();
+      test_concurrent();
+    endtask
+
+    task run_reset();
+      test_reset();
+    endtask
+  endclass
+
+  test_runner runner = new;
+
   // Main
 
   initial begin
@@ -2051,34 +2126,34 @@ module tb_regfile #(
     rst_n = 1'b0;
     apply_reset();
 
-    if (selected(test_name, "access")) test_access();
+    if (selected(test_name, "access")) runner.run_access();
     if (selected(test_name, "slot")) begin
       apply_reset();
-      test_slot();
+      runner.run_slot();
     end
     if (selected(test_name, "trellis")) begin
       apply_reset();
-      test_trellis();
+      runner.run_trellis();
     end
     if (selected(test_name, "trellis_classes")) begin
       apply_reset();
-      test_trellis_classes();
+      runner.run_trellis_classes();
     end
     if (selected(test_name, "irq")) begin
       apply_reset();
-      test_irq();
+      runner.run_irq();
     end
     if (selected(test_name, "stats")) begin
       apply_reset();
-      test_stats();
+      runner.run_stats();
     end
     if (selected(test_name, "concurrent")) begin
       apply_reset();
-      test_concurrent();
+      runner.run_concurrent();
     end
     if (selected(test_name, "reset")) begin
       apply_reset();
-      test_reset();
+      runner.run_reset();
     end
 
     if (slot_log != 0) $fclose(slot_log);

@@ -36,43 +36,54 @@ module rsc_tb_apb_master (
     last_wait = 0;
   end
 
-  // One transfer. Signals change on the falling edge so that they never race the sampling edge.
+  // One transfer, in a class method so that Verilator keeps one copy of it rather than inlining it at
+  // every register access of the tests
+  class bus_driver;
+    // Signals change on the falling edge so that they never race the sampling edge
+    task transfer(input bit write, input logic [11:0] address, input logic [31:0] wdata,
+                  input logic [3:0] strobe, output logic [31:0] rdata, output bit slverr);
+      int unsigned waited;
+      while (busy) @(posedge clk);
+      busy = 1'b1;
+
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = write;
+      paddr = address;
+      pwdata = write ? wdata : 32'h0;
+      pstrb = write ? strobe : 4'h0;
+      pprot = 3'b000;
+      @(negedge clk);
+      penable = 1'b1;
+
+      waited  = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+        if (waited > READY_TIMEOUT) begin
+          $display("FAIL apb: no pready within %0d cycles at 0x%03h", READY_TIMEOUT, address);
+          errors++;
+          break;
+        end
+      end while (!pready);
+
+      last_wait = waited;
+      rdata = prdata;
+      slverr = pslverr;
+      transfers++;
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      busy = 1'b0;
+    endtask
+  endclass
+
+  bus_driver driver = new;
+
   task automatic transfer(input bit write, input logic [11:0] address, input logic [31:0] wdata,
                           input logic [3:0] strobe, output logic [31:0] rdata, output bit slverr);
-    int unsigned waited;
-    while (busy) @(posedge clk);
-    busy = 1'b1;
-
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = address;
-    pwdata = write ? wdata : 32'h0;
-    pstrb = write ? strobe : 4'h0;
-    pprot = 3'b000;
-    @(negedge clk);
-    penable = 1'b1;
-
-    waited  = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-      if (waited > READY_TIMEOUT) begin
-        $display("FAIL apb: no pready within %0d cycles at 0x%03h", READY_TIMEOUT, address);
-        errors++;
-        break;
-      end
-    end while (!pready);
-
-    last_wait = waited;
-    rdata = prdata;
-    slverr = pslverr;
-    transfers++;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    busy = 1'b0;
+    driver.transfer(write, address, wdata, strobe, rdata, slverr);
   endtask
 
   task automatic read(input logic [11:0] address, output logic [31:0] data, output bit slverr);

@@ -333,7 +333,8 @@ task automatic test_encode_marker_write();
   serial = jobs.size();
   frames_before = sink.frames();
   base = sink.bits.size();
-  mod_valid_seen = 1'b0;
+  // Clear it with a nonblocking write like the monitor's, as Verilator rejects a mix of both kinds from a class method
+  mod_valid_seen <= 1'b0;
   job = encode_job(first_words);
   post(job, 1'b0);
   job = encode_job(second_words);

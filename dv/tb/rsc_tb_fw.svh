@@ -207,11 +207,7 @@ task automatic reg_read(logic [11:0] address, output logic [31:0] data);
 endtask
 
 task automatic reg_expect(logic [11:0] address, logic [31:0] expected, logic [31:0] mask, string what);
-  logic [31:0] data;
-  reg_read(address, data);
-  if ((data & mask) !== (expected & mask))
-    fail($sformatf(
-         "%s: register 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", what, address, data, expected, mask));
+  fw.reg_expect(address, expected, mask, what);
 endtask
 
 task automatic reg_poll(logic [11:0] address, logic [31:0] mask, logic [31:0] value, longint unsigned limit,
@@ -435,28 +431,7 @@ endfunction
 
 // Write the descriptor at the tail without moving SQ_TAIL
 task automatic post(job_t job, bit ring = 1'b1);
-  logic [63:0] entry = SQ_BASE + 64'(32 * sq_tail);
-  job.index = sq_tail;
-  if ((job.status_mask & ~(status_bit(ST_DESC_ERR) | status_bit(ST_SYNC_LOST))) != 0) job_ranges(job);
-  mem.poke(entry, descriptor_word0(job));
-  mem.poke(entry + 8, job.out_addr);
-  mem.poke(entry + 16, job.in_addr);
-  mem.poke(entry + 24, 64'h0);
-  if (job.opcode == OP_DECODE && job.write_hi > job.write_lo) begin
-    mem.fill(job.write_lo, int'((job.write_hi - job.write_lo) >> 3) + 1, POISON);
-  end
-  jobs.push_back(job);
-  sq_tail = (sq_tail + 1) % (1 << sq_log2);
-  if (ring) reg_write(REG_SQ_TAIL, 32'(sq_tail));
-  note($sformatf(
-       "posted job %0d (%s, slot %0d, max_iter %0d, stop %0d, tag 0x%08h)",
-       job.index,
-       job.opcode == OP_DECODE ? "DECODE" : job.opcode == OP_ENCODE ? "ENCODE" : "other",
-       job.slot,
-       job.max_iter,
-       job.stop,
-       job.tag
-       ));
+  fw.post(job, ring);
 endtask
 
 task automatic ring_tail();
@@ -547,41 +522,7 @@ endfunction
 
 // Reap completions until count more have arrived
 task automatic reap(int unsigned count, longint unsigned limit = 3_000_000);
-  logic [31:0] tail;
-  longint unsigned start = cycle;
-  int unsigned got = 0;
-  int unsigned size = 1 << cq_log2;
-  while (got < count) begin
-    reg_read(REG_CQ_TAIL, tail);
-    if (tail[15:0] >= size) fail($sformatf("CQ_TAIL %0d outside a ring of %0d", tail, size));
-    while (cq_head != tail[15:0] && got < count) begin
-      completion_rec_t rec = read_completion(cq_head);
-      if (reap_ptr >= jobs.size()) begin
-        fail($sformatf(
-             "completion at entry %0d with no job posted (sq_index %0d, status %s)",
-             cq_head,
-             rec.sq_index,
-             status_name(
-                 rec.status
-             )
-             ));
-      end else begin
-        check_completion(reap_ptr, rec);
-        reap_ptr++;
-      end
-      mem.fill(CQ_BASE + 64'(16 * cq_head), 2, POISON);
-      cq_head = (cq_head + 1) % size;
-      got++;
-      reg_write(REG_CQ_HEAD, 32'(cq_head));
-    end
-    if (got < count) begin
-      if (cycle - start > limit) begin
-        fail($sformatf("only %0d of %0d completions after %0d cycles", got, count, limit));
-        break;
-      end
-      wait_cycles(32);
-    end
-  end
+  fw.reap(count, limit);
 endtask
 
 // Wait for the completion write of a job to receive OKAY, without reaping
@@ -639,29 +580,7 @@ endtask
 
 task automatic expect_error(logic [3:0] source, logic [7:0] code, int unsigned sq_index, logic [63:0] addr,
                             bit check_addr = 1'b1);
-  error_entry_t entry;
-  int unsigned  level;
-  pop_error(entry, level);
-  if (level == 0) begin
-    fail($sformatf("error log empty, expected source %0d code 0x%02h for job %0d", source, code, sq_index));
-  end else if (entry.source != source || entry.code != code || entry.sq_index != sq_index ||
-               (check_addr && entry.addr != addr)) begin
-    fail($sformatf(
-         "error log source %0d code 0x%02h job %0d addr 0x%016h, expected %0d 0x%02h %0d 0x%016h",
-         entry.source,
-         entry.code,
-         entry.sq_index,
-         entry.addr,
-         source,
-         code,
-         sq_index,
-         addr
-         ));
-  end else begin
-    note($sformatf(
-         "error log: source %0d code 0x%02h job %0d addr 0x%016h", entry.source, entry.code, entry.sq_index, entry.addr
-         ));
-  end
+  fw.expect_error(source, code, sq_index, addr, check_addr);
 endtask
 
 task automatic read_stats(output int unsigned stats[STAT_COUNT]);
@@ -832,3 +751,106 @@ task automatic finish_test();
     $fatal(1, "test failed");
   end
 endtask
+
+// Firmware calls that the tests make many times, as class methods, because Verilator inlines a module task at
+// every call and would otherwise build each test into one very large C++ function
+class firmware;
+  task reg_expect(logic [11:0] address, logic [31:0] expected, logic [31:0] mask, string what);
+    logic [31:0] data;
+    reg_read(address, data);
+    if ((data & mask) !== (expected & mask))
+      fail($sformatf(
+           "%s: register 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", what, address, data, expected, mask));
+  endtask
+
+  task post(job_t job, bit ring = 1'b1);
+    logic [63:0] entry = SQ_BASE + 64'(32 * sq_tail);
+    job.index = sq_tail;
+    if ((job.status_mask & ~(status_bit(ST_DESC_ERR) | status_bit(ST_SYNC_LOST))) != 0) job_ranges(job);
+    mem.poke(entry, descriptor_word0(job));
+    mem.poke(entry + 8, job.out_addr);
+    mem.poke(entry + 16, job.in_addr);
+    mem.poke(entry + 24, 64'h0);
+    if (job.opcode == OP_DECODE && job.write_hi > job.write_lo) begin
+      mem.fill(job.write_lo, int'((job.write_hi - job.write_lo) >> 3) + 1, POISON);
+    end
+    jobs.push_back(job);
+    sq_tail = (sq_tail + 1) % (1 << sq_log2);
+    if (ring) reg_write(REG_SQ_TAIL, 32'(sq_tail));
+    note($sformatf(
+         "posted job %0d (%s, slot %0d, max_iter %0d, stop %0d, tag 0x%08h)",
+         job.index,
+         job.opcode == OP_DECODE ? "DECODE" : job.opcode == OP_ENCODE ? "ENCODE" : "other",
+         job.slot,
+         job.max_iter,
+         job.stop,
+         job.tag
+         ));
+  endtask
+
+  task reap(int unsigned count, longint unsigned limit = 3_000_000);
+    logic [31:0] tail;
+    longint unsigned start = cycle;
+    int unsigned got = 0;
+    int unsigned size = 1 << cq_log2;
+    while (got < count) begin
+      reg_read(REG_CQ_TAIL, tail);
+      if (tail[15:0] >= size) fail($sformatf("CQ_TAIL %0d outside a ring of %0d", tail, size));
+      while (cq_head != tail[15:0] && got < count) begin
+        completion_rec_t rec = read_completion(cq_head);
+        if (reap_ptr >= jobs.size()) begin
+          fail($sformatf(
+               "completion at entry %0d with no job posted (sq_index %0d, status %s)",
+               cq_head,
+               rec.sq_index,
+               status_name(
+                   rec.status
+               )
+               ));
+        end else begin
+          check_completion(reap_ptr, rec);
+          reap_ptr++;
+        end
+        mem.fill(CQ_BASE + 64'(16 * cq_head), 2, POISON);
+        cq_head = (cq_head + 1) % size;
+        got++;
+        reg_write(REG_CQ_HEAD, 32'(cq_head));
+      end
+      if (got < count) begin
+        if (cycle - start > limit) begin
+          fail($sformatf("only %0d of %0d completions after %0d cycles", got, count, limit));
+          break;
+        end
+        wait_cycles(32);
+      end
+    end
+  endtask
+
+  task expect_error(logic [3:0] source, logic [7:0] code, int unsigned sq_index, logic [63:0] addr,
+                    bit check_addr = 1'b1);
+    error_entry_t entry;
+    int unsigned  level;
+    pop_error(entry, level);
+    if (level == 0) begin
+      fail($sformatf("error log empty, expected source %0d code 0x%02h for job %0d", source, code, sq_index));
+    end else if (entry.source != source || entry.code != code || entry.sq_index != sq_index ||
+                 (check_addr && entry.addr != addr)) begin
+      fail($sformatf(
+           "error log source %0d code 0x%02h job %0d addr 0x%016h, expected %0d 0x%02h %0d 0x%016h",
+           entry.source,
+           entry.code,
+           entry.sq_index,
+           entry.addr,
+           source,
+           code,
+           sq_index,
+           addr
+           ));
+    end else begin
+      note($sformatf("error log: source %0d code 0x%02h job %0d addr 0x%016h", entry.source, entry.code,
+                     entry.sq_index, entry.addr));
+    end
+  endtask
+endclass
+
+firmware fw = new;

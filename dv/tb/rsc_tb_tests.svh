@@ -1281,49 +1281,214 @@ endtask
 `include "rsc_tb_concurrent_tests.svh"
 `include "rsc_tb_spec_tests.svh"
 
+// Call each test from its own class method. Verilator inlines a module task into its caller but keeps a class
+// method as a C++ function of its own, so the tests do not all land in the function of the main initial block.
+class test_runner;
+  task run_reg_reset();
+    test_reg_reset();
+  endtask
+
+  task run_desc_err();
+    test_desc_err();
+  endtask
+
+  task run_cq_full();
+    test_cq_full();
+  endtask
+
+  task run_bus_err_desc();
+    test_bus_err_desc();
+  endtask
+
+  task run_bus_err_data();
+    test_bus_err_data();
+  endtask
+
+  task run_bus_err_cpl();
+    test_bus_err_cpl();
+  endtask
+
+  task run_abort();
+    test_abort();
+  endtask
+
+  task run_abort_late();
+    test_abort_late();
+  endtask
+
+  task run_erasure_frame();
+    test_erasure_frame();
+  endtask
+
+  task run_desc_err_gen();
+    test_desc_err_gen();
+  endtask
+
+  task run_table_commit();
+    test_table_commit();
+  endtask
+
+  task run_reset_first_cycle();
+    test_reset_first_cycle();
+  endtask
+
+  task run_reset_mid();
+    test_reset_mid();
+  endtask
+
+  task run_throughput();
+    test_throughput();
+  endtask
+
+  task run_parity();
+    test_parity();
+  endtask
+
+  task run_parity_memories();
+    test_parity_memories();
+  endtask
+
+  task run_parity_first_address();
+    test_parity_first_address();
+  endtask
+
+  task run_model_case();
+    test_model_case();
+  endtask
+
+  task run_cover();
+    test_cover();
+  endtask
+
+  task run_loopback();
+    test_loopback();
+  endtask
+
+  task run_abort_iters();
+    test_abort_iters();
+  endtask
+
+  task run_axi_outstanding();
+    test_axi_outstanding();
+  endtask
+
+  task run_throughput_gen();
+    test_throughput_gen();
+  endtask
+
+  task run_random();
+    test_random();
+  endtask
+
+  task run_random_err();
+    test_random_err();
+  endtask
+
+  task run_slot_case();
+    test_slot_case();
+  endtask
+
+  task run_commit_during_derive();
+    test_commit_during_derive();
+  endtask
+
+  task run_abort_during_start();
+    test_abort_during_start();
+  endtask
+
+  task run_abort_twice();
+    test_abort_twice();
+  endtask
+
+  task run_abort_cpl_edge();
+    test_abort_cpl_edge();
+  endtask
+
+  task run_sq_tail_fetch();
+    test_sq_tail_fetch();
+  endtask
+
+  task run_enable_fetch();
+    test_enable_fetch();
+  endtask
+
+  task run_rx_slot_commit();
+    test_rx_slot_commit();
+  endtask
+
+  task run_encode_marker_write();
+    test_encode_marker_write();
+  endtask
+
+  task run_rx_disable_hold();
+    test_rx_disable_hold();
+  endtask
+
+  task run_rx_slot_unusable();
+    test_rx_slot_unusable();
+  endtask
+
+  task run_irq_mask();
+    test_irq_mask();
+  endtask
+
+  task run_sync_flywheel();
+    test_sync_flywheel();
+  endtask
+
+  task run_status_priority();
+    test_status_priority();
+  endtask
+
+  task run_table_commit_decode();
+    test_table_commit_decode();
+  endtask
+endclass
+
 task automatic run_test(string name);
+  test_runner runner = new;
   apply_reset(10);
   case (name)
-    "reg_reset": test_reg_reset();
-    "desc_err": test_desc_err();
-    "cq_full": test_cq_full();
-    "bus_err_desc": test_bus_err_desc();
-    "bus_err_data": test_bus_err_data();
-    "bus_err_cpl": test_bus_err_cpl();
-    "abort": test_abort();
-    "abort_late": test_abort_late();
-    "erasure_frame": test_erasure_frame();
-    "desc_err_gen": test_desc_err_gen();
-    "table_commit": test_table_commit();
-    "reset_first_cycle": test_reset_first_cycle();
-    "reset_mid": test_reset_mid();
-    "throughput": test_throughput();
-    "parity": test_parity();
-    "parity_memories": test_parity_memories();
-    "parity_first_address": test_parity_first_address();
-    "model_case": test_model_case();
-    "cover": test_cover();
-    "loopback": test_loopback();
-    "abort_iters": test_abort_iters();
-    "axi_outstanding": test_axi_outstanding();
-    "throughput_gen": test_throughput_gen();
-    "random": test_random();
-    "random_err": test_random_err();
-    "slot_case": test_slot_case();
-    "commit_during_derive": test_commit_during_derive();
-    "abort_during_start": test_abort_during_start();
-    "abort_twice": test_abort_twice();
-    "abort_cpl_edge": test_abort_cpl_edge();
-    "sq_tail_fetch": test_sq_tail_fetch();
-    "enable_fetch": test_enable_fetch();
-    "rx_slot_commit": test_rx_slot_commit();
-    "encode_marker_write": test_encode_marker_write();
-    "rx_disable_hold": test_rx_disable_hold();
-    "rx_slot_unusable": test_rx_slot_unusable();
-    "irq_mask": test_irq_mask();
-    "sync_flywheel": test_sync_flywheel();
-    "status_priority": test_status_priority();
-    "table_commit_decode": test_table_commit_decode();
+    "reg_reset": runner.run_reg_reset();
+    "desc_err": runner.run_desc_err();
+    "cq_full": runner.run_cq_full();
+    "bus_err_desc": runner.run_bus_err_desc();
+    "bus_err_data": runner.run_bus_err_data();
+    "bus_err_cpl": runner.run_bus_err_cpl();
+    "abort": runner.run_abort();
+    "abort_late": runner.run_abort_late();
+    "erasure_frame": runner.run_erasure_frame();
+    "desc_err_gen": runner.run_desc_err_gen();
+    "table_commit": runner.run_table_commit();
+    "reset_first_cycle": runner.run_reset_first_cycle();
+    "reset_mid": runner.run_reset_mid();
+    "throughput": runner.run_throughput();
+    "parity": runner.run_parity();
+    "parity_memories": runner.run_parity_memories();
+    "parity_first_address": runner.run_parity_first_address();
+    "model_case": runner.run_model_case();
+    "cover": runner.run_cover();
+    "loopback": runner.run_loopback();
+    "abort_iters": runner.run_abort_iters();
+    "axi_outstanding": runner.run_axi_outstanding();
+    "throughput_gen": runner.run_throughput_gen();
+    "random": runner.run_random();
+    "random_err": runner.run_random_err();
+    "slot_case": runner.run_slot_case();
+    "commit_during_derive": runner.run_commit_during_derive();
+    "abort_during_start": runner.run_abort_during_start();
+    "abort_twice": runner.run_abort_twice();
+    "abort_cpl_edge": runner.run_abort_cpl_edge();
+    "sq_tail_fetch": runner.run_sq_tail_fetch();
+    "enable_fetch": runner.run_enable_fetch();
+    "rx_slot_commit": runner.run_rx_slot_commit();
+    "encode_marker_write": runner.run_encode_marker_write();
+    "rx_disable_hold": runner.run_rx_disable_hold();
+    "rx_slot_unusable": runner.run_rx_slot_unusable();
+    "irq_mask": runner.run_irq_mask();
+    "sync_flywheel": runner.run_sync_flywheel();
+    "status_priority": runner.run_status_priority();
+    "table_commit_decode": runner.run_table_commit_decode();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
