@@ -14,11 +14,11 @@ import threading
 import time
 
 BUILD_SIZES = {"large": 8, "small": 2}
-# A compile is stopped after an hour. The top-level testbench with coverage takes up to half of that on an 8-core
-# machine shared with layouts, and it reached a 30-minute limit twice.
-COMPILE_SECONDS = 3600
-# Generated C++ files above this size are compiled without optimization
-HUGE_CPP_BYTES = 3_000_000
+# Time limit of one testbench compile, Verilator and C++ together
+COMPILE_SECONDS = 1800
+# A generated C++ file above this size fails the compile. GCC takes minutes on such a file even at -O1, and it
+# is a sign that Verilator has inlined a test library into one function (see Implementation, Adding files and tests).
+MAX_CPP_BYTES = 8_000_000
 # Coverage counters slow the simulation down, so a test's time limit is stretched by this factor
 COVERAGE_TIME_FACTOR = 3
 BAD_WORDS = ("FAIL", "%Error", "%Fatal")
@@ -137,7 +137,7 @@ class CompileCache:
         self.say(f"compiling {test.top} from {test.filelist} with S={BUILD_SIZES[self.build]}")
         start = time.monotonic()
         # Verilate without build jobs, which would merge the generated files into a few
-        # and hide a huge one from the per-file optimization below
+        # and hide a huge one from the size check below
         command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
                    "--verilate-jobs", str(self.jobs), "-Mdir", folder, "--top-module", test.top,
                    f"-GS={BUILD_SIZES[self.build]}",
@@ -156,10 +156,18 @@ class CompileCache:
             return "timeout", "compile timed out", None, log
         if code != 0:
             return "compile", f"compile failed, see {log}", None, log
+        verilator_seconds = time.monotonic() - start
 
-        # Build the C++ through a makefile that sets each file's optimization
-        command = ["make", "-C", folder, "-f", write_makefile(folder, test.top),
-                   "-j", str(self.jobs)]
+        # Check the size of every generated C++ file
+        largest, problem = check_cpp_sizes(folder, test.top)
+        with open(log, "a") as handle:
+            handle.write(f"{problem or 'largest generated C++ file'}: {largest[1]} ({largest[0]} bytes)\n")
+        if problem:
+            return "compile", f"{problem}: {largest[1]} ({largest[0] / 1e6:.1f} MB)", None, log
+
+        # Build the C++ at -O1, which runs the tests three to four times as fast as -O0
+        command = ["make", "-C", folder, "-f", f"V{test.top}.mk", "-j", str(self.jobs),
+                   "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
         # Reuse the objects of unchanged files, such as Verilator's runtime library and most of
         # a mutant's model, when ccache is installed. ccache takes the precompiled header that
         # Verilator includes in each file only with this sloppiness.
@@ -173,29 +181,40 @@ class CompileCache:
             return "timeout", "compile timed out", None, log
         if code != 0:
             return "compile", f"compile failed, see {log}", None, log
-        self.say(f"compiled {test.top} in {seconds:.0f} s")
+        self.say(f"compiled {test.top} in {seconds:.0f} s (Verilator {verilator_seconds:.0f} s, "
+                 f"C++ {seconds - verilator_seconds:.0f} s), largest generated file "
+                 f"{largest[0] / 1e6:.2f} MB")
         return "pass", "", os.path.join(folder, f"V{test.top}"), log
 
 
-def write_makefile(folder, top):
-    """Write a makefile over Verilator's in the folder and return its name."""
-    # Compile at -O1, which runs the tests three to four times as fast as -O0 for a little more
-    # compile time. A huge file, such as a testbench's main coroutine with every task inlined,
-    # takes minutes to over half an hour at -O1 and two to three minutes at -O0, so it stays at
-    # -O0 and includes the plain header, as the precompiled one is built for -O1.
-    prefix = f"V{top}"
-    lines = [f"include {prefix}.mk", "OPT_FAST = -O1", "OPT_SLOW = -O0", "OPT_GLOBAL = -O1"]
-    for name in sorted(os.listdir(folder)):
+def check_cpp_sizes(folder, top):
+    """Return ((bytes, name) of the largest generated C++ file, problem or None)."""
+    # Take the files that the model's makefile compiles, so that a file left by an earlier
+    # Verilator run in the same folder is not counted, and every header
+    names = []
+    lists = os.path.join(folder, f"V{top}_classes.mk")
+    try:
+        with open(lists) as handle:
+            text = handle.read().replace("\\\n", " ")
+    except OSError:
+        return (0, "none"), f"no file list {lists}"
+    for line in text.splitlines():
+        fields = line.split()
+        if len(fields) > 2 and fields[0].startswith(("VM_CLASSES_", "VM_SUPPORT_")) and fields[1] == "+=":
+            names += [field + ".cpp" for field in fields[2:]]
+    if not names:
+        return (0, "none"), f"no generated C++ file named in {lists}"
+    names += [name for name in os.listdir(folder) if name.startswith(f"V{top}") and name.endswith(".h")]
+    sizes = []
+    for name in names:
         path = os.path.join(folder, name)
-        if (name.startswith(prefix) and name.endswith(".cpp") and not name.endswith("__Slow.cpp")
-                and os.path.getsize(path) > HUGE_CPP_BYTES):
-            target = name[:-len(".cpp")] + ".o"
-            lines += [f"{target}: private OPT_FAST = -O0",
-                      f"{target}: private VK_PCH_I_FAST = -include {prefix}__pch.h"]
-    name = f"{prefix}_build.mk"
-    with open(os.path.join(folder, name), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    return name
+        if not os.path.exists(path):
+            return (0, name), "generated C++ file missing"
+        sizes.append((os.path.getsize(path), name))
+    largest = max(sizes)
+    if largest[0] > MAX_CPP_BYTES:
+        return largest, f"generated C++ file over {MAX_CPP_BYTES / 1e6:.0f} MB"
+    return largest, None
 
 
 def test_sources(test, build):
