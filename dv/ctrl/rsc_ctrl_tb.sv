@@ -568,6 +568,7 @@ module rsc_ctrl_tb #(
       if (crc_watch && (dec_job.start || enc_job.start)) begin
         crc_expect_t e;
         crc_cols_t   got;
+        crc_cols_t   expected;
         got = enc_job.start ? enc_job.crc_cols : dec_job.crc_cols;
         if (crc_expect.size() == 0) begin
           $display("FAIL %s: start pulse without an expected CRC matrix", test_name);
@@ -579,12 +580,13 @@ module rsc_ctrl_tb #(
                   $sformatf("start pulse to the %s, expected the %s",
                             enc_job.start ? "encoder" : "decoder",
                             e.encoder ? "encoder" : "decoder"));
-          if (got != reference_cols(e.crc_len, e.poly)) begin
+          // Derive once, because Verilator inlines the derivation at every call and unrolls the loop below
+          expected = reference_cols(e.crc_len, e.poly);
+          if (got != expected) begin
             for (int k = CRC_COLS - 1; k >= 0; k--) begin
-              if (got[k] != reference_cols(e.crc_len, e.poly) [k]) begin
+              if (got[k] != expected[k]) begin
                 $display("FAIL %s: CRC length code %0d poly %h column %0d is %h, expected %h",
-                         test_name, e.crc_len, e.poly, k, got[k], reference_cols(e.crc_len, e.poly
-                         ) [k]);
+                         test_name, e.crc_len, e.poly, k, got[k], expected[k]);
                 break;
               end
             end
