@@ -684,10 +684,26 @@ You register a test with one line in ``dv/tests/<unit>.list``::
 The runner compiles ``rtl/rsc_<build>.f``, the SRAM models, the checkers and the testbench list with ``-GS=8`` or
 ``-GS=2`` and ``--x-assign unique --x-initial unique``, then runs the binary with ``+seed=``, ``+out=``,
 ``+verilator+rand+reset+2`` and ``+verilator+seed+`` set from ``SEED``, so every test starts from a random initial
-state. The generated C++ is built at ``-O1``, except a file over 3 MB (the main coroutines of the top-level and register
-file testbenches, which hold every inlined task), which stays at ``-O0``. The runner starts the compiles first, the
-top-level testbench's leading, and then the tests with the longest time limits, and it reuses unchanged objects through
-ccache when it is installed.
+state. Every generated C++ file is built at ``-O1``. The runner fails the compile of a testbench, before GCC starts,
+when Verilator has written a C++ file over 8 MB (8,000,000 bytes), and it stops a compile after 30 minutes. The runner
+starts the compiles first, the top-level testbench's leading, and then the tests with the longest time limits, and it
+reuses unchanged objects through ccache when it is installed.
+
+Verilator inlines a module task at every call, so a testbench whose main initial block calls every test builds them
+all into one C++ function, which GCC compiles in minutes even at ``-O0``. It keeps a class method as a function of its
+own. The top-level and register file testbenches therefore call each test from its own method of a class
+``test_runner`` (``dv/tb/rsc_tb_tests.svh`` and ``dv/regfile/tb_regfile.sv``). The steps that the tests take many times
+are class methods behind module tasks of the same name, so the tests call them as before. They are the APB transfer of
+``rsc_tb_apb_master``, ``reg_expect``, ``post``, ``reap`` and ``expect_error`` in ``dv/tb/rsc_tb_fw.svh``, and the APB
+accesses and commit checks of the register file testbench. A function called inside a loop is inlined into every
+unrolled pass of the loop, so the control path testbench derives its expected CRC matrix once before its column loop.
+
+To add a top-level test, you write its task in a test file, add a method that calls it to ``test_runner`` and an arm of
+``run_test`` that calls the method, and register the test in ``dv/tests/top.list``. A new test file needs one
+``include`` line in ``dv/tb/rsc_tb_tests.svh``. A test that ``run_test`` calls directly still works, but it is inlined
+into the main initial block, and the size check fails once enough of them are. Note that a test which writes a
+variable with a blocking assignment while a monitor writes it with a nonblocking one is rejected by Verilator
+(``BLKANDNBLK``) once it runs from a class method, so such a test clears the variable with a nonblocking assignment.
 
 A test passes only when it exits with 0, prints a line starting with ``PASS``, and prints no line containing ``FAIL``,
 ``%Error`` or ``%Fatal``. A test named in ``dv/tests/known_failures.list`` is reported as XFAIL or XPASS and does not

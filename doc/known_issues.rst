@@ -163,19 +163,10 @@ Implementation and sign-off
        beside it, so it is estimated at about 84 minutes on 2 cores (Implementation, section CI time). The C++ builds
        of the testbenches take about half of the test step's CPU time, the simulations a fifth and the reference
        model's vector generation a sixth.
-   * - The main initial block of the top-level testbench compiles to one C++ file of 40 MB (53 MB with coverage),
-       because Verilator inlines every task into its caller.
-     - It is the longest single compile of CI (two to seven minutes at ``-O0`` on a loaded 8-core machine) and it
-       stays at ``-O0``, because GCC at ``-O1`` was stopped after half an hour on it. Two runs of ``bash .ci/run`` that
-       shared the machine with two unit layouts reached the runner's former 30-minute compile limit on the coverage
-       build of the top-level testbench, one of them after 17 minutes in Verilator, so every top-level test of that
-       build failed. An earlier passing run compiled it in 1,491 s (large build) and 1,446 s (small build). The limit
-       is now one hour (``scripts/run_tests.py``). The register file testbench has
-       three such files of up to 6.9 MB. Marking the larger tasks ``/*verilator no_inline_task*/`` was tried. It took
-       the largest file to about 1 MB, every file to ``-O1`` and the top-level compile to about half its time, and 27
-       compared tests gave the same logs. It was not adopted, because Verilator then stops on ``IMPURE`` for every
-       task that uses a testbench variable, and its manual warns that a simulation with that warning waived may
-       differ from other simulators.
+   * - ``make gate-sim`` builds the netlist model at ``-O0`` and does not check the size of its generated C++.
+     - The 8 MB check and the ``-O1`` build are in ``scripts/run_tests.py``, which ``make gate-sim`` does not use. Its
+       netlist of cell functions was not sized against the check, and the gate-level testbench was not compiled
+       again after the top-level tests moved into class methods.
    * - The encoder's layout misses timing: by 0.219 ns of setup at the slow corner with a 0.3 ns hold margin, and by
        0.086 ns of hold at the fast corner with a 0.1 ns margin.
      - Both runs of ``make pnr DESIGN=rsc_encoder_pnr`` (940 um die, placement density 0.4, more of Metal2 and Metal3
