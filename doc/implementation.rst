@@ -689,19 +689,21 @@ when Verilator has written a C++ file over 8 MB (8,000,000 bytes), and it stops 
 starts the compiles first, the top-level testbench's leading, and then the tests with the longest time limits, and it
 reuses unchanged objects through ccache when it is installed.
 
-Verilator inlines a module task at every call, so a testbench whose main initial block calls every test builds them
-all into one C++ function, which GCC compiles in minutes even at ``-O0``. It keeps a class method as a function of its
-own. The top-level and register file testbenches therefore call each test from its own method of a class
-``test_runner`` (``dv/tb/rsc_tb_tests.svh`` and ``dv/regfile/tb_regfile.sv``). The steps that the tests take many times
-are class methods behind module tasks of the same name, so the tests call them as before. They are the APB transfer of
-``rsc_tb_apb_master``, ``reg_expect``, ``post``, ``reap`` and ``expect_error`` in ``dv/tb/rsc_tb_fw.svh``, and the APB
+Verilator inlines a module task at every call, so a testbench whose main initial block calls every test builds them all
+into one C++ function, which GCC compiles in minutes even at ``-O0``. It keeps a class method as a function of its own.
+The top-level and register file testbenches therefore call each test from its own method of a class ``test_runner``
+(``dv/tb/rsc_tb_tests.svh`` and ``dv/regfile/tb_regfile.sv``). The steps that the tests take many times are class
+methods behind module tasks of the same name, so the tests call them as before. They are the APB transfer of
+``rsc_tb_apb_master``, the register accesses, the table, slot, ring and receive path setup, ``post``, ``reap``, the
+waits for a fetch or a completion and the error log reads of ``dv/tb/rsc_tb_fw.svh`` (class ``firmware``), and the APB
 accesses and commit checks of the register file testbench. A function called inside a loop is inlined into every
 unrolled pass of the loop, so the control path testbench derives its expected CRC matrix once before its column loop.
 
 To add a top-level test, you write its task in a test file, add a method that calls it to ``test_runner`` and an arm of
 ``run_test`` that calls the method, and register the test in ``dv/tests/top.list``. A new test file needs one
 ``include`` line in ``dv/tb/rsc_tb_tests.svh``. A test that ``run_test`` calls directly still works, but it is inlined
-into the main initial block, and the size check fails once enough of them are. Note that a test which writes a
+into the main initial block, and the size check fails once enough of them are. A new step that many tests call goes into
+``firmware`` in the same way, with a module task of the same name that calls the method. Note that a test which writes a
 variable with a blocking assignment while a monitor writes it with a nonblocking one is rejected by Verilator
 (``BLKANDNBLK``) once it runs from a class method, so such a test clears the variable with a nonblocking assignment.
 

@@ -195,15 +195,11 @@ endfunction
 
 // Register access
 task automatic reg_write(logic [11:0] address, logic [31:0] data);
-  bit slverr;
-  apb.write(address, data, slverr);
-  if (slverr) fail($sformatf("PSLVERR on write of 0x%08h to 0x%03h", data, address));
+  fw.reg_write(address, data);
 endtask
 
 task automatic reg_read(logic [11:0] address, output logic [31:0] data);
-  bit slverr;
-  apb.read(address, data, slverr);
-  if (slverr) fail($sformatf("PSLVERR on read of 0x%03h", address));
+  fw.reg_read(address, data);
 endtask
 
 task automatic reg_expect(logic [11:0] address, logic [31:0] expected, logic [31:0] mask, string what);
@@ -212,17 +208,7 @@ endtask
 
 task automatic reg_poll(logic [11:0] address, logic [31:0] mask, logic [31:0] value, longint unsigned limit,
                         string what);
-  logic [31:0] data;
-  longint unsigned start = cycle;
-  forever begin
-    reg_read(address, data);
-    if ((data & mask) == value) break;
-    if (cycle - start > limit) begin
-      fail($sformatf("%s: register 0x%03h still 0x%08h after %0d cycles", what, address, data, limit));
-      break;
-    end
-    wait_cycles(8);
-  end
+  fw.reg_poll(address, mask, value, limit, what);
 endtask
 
 // Reset the design and the harness state
@@ -269,20 +255,7 @@ endfunction
 
 task automatic load_tables(logic [10:0] outer[$], int unsigned nu_outer, logic [10:0] inner[$], int unsigned nu_inner,
                            bit expect_outer_valid = 1'b1, bit expect_inner_valid = 1'b1);
-  logic [31:0] status;
-  foreach (outer[e]) reg_write(REG_TRELLIS_OUTER + 12'(4 * e), 32'(outer[e]));
-  foreach (inner[e]) reg_write(REG_TRELLIS_INNER + 12'(4 * e), 32'(inner[e]));
-  reg_write(REG_TABLE_CFG, 32'(nu_outer) | (32'(nu_inner) << 4));
-  reg_write(REG_TABLE_COMMIT, 32'h3);
-  reg_poll(REG_TABLE_STATUS, 32'h30, 32'h0, 100_000, "table commit");
-  reg_read(REG_TABLE_STATUS, status);
-  if (status[TABLE_ST_OUTER_VALID] != expect_outer_valid || status[TABLE_ST_INNER_VALID] != expect_inner_valid)
-    fail($sformatf(
-         "TABLE_STATUS 0x%08h, expected outer valid %0d and inner valid %0d",
-         status,
-         expect_outer_valid,
-         expect_inner_valid
-         ));
+  fw.load_tables(outer, nu_outer, inner, nu_inner, expect_outer_valid, expect_inner_valid);
 endtask
 
 task automatic load_default_tables();
@@ -315,49 +288,12 @@ function automatic slot_t make_slot(int unsigned k, int unsigned period, logic [
 endfunction
 
 task automatic program_slot(int unsigned slot, slot_t cfg, bit expect_valid = 1'b1, bit expect_divides = 1'b1);
-  logic [11:0] base = REG_SLOT_BASE + REG_SLOT_STRIDE * 12'(slot);
-  logic [31:0] status;
-  int unsigned n = kept_bits(cfg.k, cfg.period, cfg.mask);
-  reg_write(base + SLOT_K, 32'(cfg.k));
-  reg_write(base + SLOT_PUNCT, 32'(cfg.period) | (32'(cfg.mask) << 16));
-  reg_write(base + SLOT_QPP_F1, 32'(cfg.f1));
-  reg_write(base + SLOT_QPP_F2, 32'(cfg.f2));
-  reg_write(base + SLOT_CRC, 32'(cfg.crc_len));
-  reg_write(base + SLOT_POLY, cfg.crc_poly);
-  reg_write(base + SLOT_OPTIONS, 32'(cfg.scale) | (32'(cfg.rule) << 8));
-  reg_write(base + SLOT_COMMIT, 32'h1);
-  reg_poll(base + SLOT_STATUS, 32'h8, 32'h0, 25_000, $sformatf("slot %0d commit", slot));
-  reg_read(base + SLOT_STATUS, status);
-  if (!status[SLOT_ST_COMMITTED] || status[SLOT_ST_VALID] != expect_valid)
-    fail($sformatf("slot %0d status 0x%08h, expected committed and valid %0d", slot, status, expect_valid));
-  if (expect_valid && (status[SLOT_ST_S_DIVIDES_N] != expect_divides || int'(status[30:16]) != n))
-    fail($sformatf("slot %0d status 0x%08h, expected N %0d and S divides N %0d", slot, status, n, expect_divides));
-  slots[slot] = cfg;
-  note($sformatf(
-       "slot %0d committed: K %0d, P %0d, mask 0x%0h, N %0d, f1 %0d, f2 %0d, generation %0d",
-       slot,
-       cfg.k,
-       cfg.period,
-       cfg.mask,
-       n,
-       cfg.f1,
-       cfg.f2,
-       status[15:8]
-       ));
+  fw.program_slot(slot, cfg, expect_valid, expect_divides);
 endtask
 
 // Rings
 task automatic setup_rings(int unsigned sq_size_log2, int unsigned cq_size_log2);
-  sq_log2 = sq_size_log2;
-  cq_log2 = cq_size_log2;
-  reg_write(REG_SQ_BASE_LO, SQ_BASE[31:0]);
-  reg_write(REG_SQ_BASE_HI, SQ_BASE[63:32]);
-  reg_write(REG_SQ_SIZE, 32'(sq_size_log2));
-  reg_write(REG_CQ_BASE_LO, CQ_BASE[31:0]);
-  reg_write(REG_CQ_BASE_HI, CQ_BASE[63:32]);
-  reg_write(REG_CQ_SIZE, 32'(cq_size_log2));
-  mem.fill(CQ_BASE, (1 << cq_size_log2) * 2, POISON);
-  rings_set = 1'b1;
+  fw.setup_rings(sq_size_log2, cq_size_log2);
 endtask
 
 task automatic enable(bit jobs_on, bit rx_on);
@@ -367,12 +303,7 @@ endtask
 // Receive path
 task automatic setup_rx(int unsigned slot, bit en_a, bit en_b, int unsigned weight_a, int unsigned weight_b,
                         logic [63:0] marker, int unsigned acquire, int unsigned track, int unsigned misses);
-  reg_write(REG_RX_CHAN, 32'(en_a) | (32'(en_b) << 1) | (32'(weight_a) << 8) | (32'(weight_b) << 12));
-  reg_write(REG_RX_SLOT, 32'(slot));
-  reg_write(REG_MARKER_LO, marker[31:0]);
-  reg_write(REG_MARKER_HI, marker[63:32]);
-  reg_write(REG_SYNC_THRESH, 32'(acquire) | (32'(track) << 16));
-  reg_write(REG_FLYWHEEL, 32'(misses));
+  fw.setup_rx(slot, en_a, en_b, weight_a, weight_b, marker, acquire, track, misses);
 endtask
 
 // Jobs
@@ -527,25 +458,11 @@ endtask
 
 // Wait for the completion write of a job to receive OKAY, without reaping
 task automatic wait_done(int unsigned serial, longint unsigned limit = 3_000_000);
-  longint unsigned start = cycle;
-  while (done_ptr <= serial) begin
-    if (cycle - start > limit) begin
-      fail($sformatf("job %0d not completed after %0d cycles", serial, limit));
-      break;
-    end
-    @(posedge clk);
-  end
+  fw.wait_done(serial, limit);
 endtask
 
 task automatic wait_fetch(int unsigned serial, longint unsigned limit = 3_000_000);
-  longint unsigned start = cycle;
-  while (fetch_ptr <= serial) begin
-    if (cycle - start > limit) begin
-      fail($sformatf("job %0d not fetched after %0d cycles", serial, limit));
-      break;
-    end
-    @(posedge clk);
-  end
+  fw.wait_fetch(serial, limit);
 endtask
 
 task automatic abort_job(int unsigned index, bit valid = 1'b1);
@@ -562,20 +479,7 @@ typedef struct {
 } error_entry_t;
 
 task automatic pop_error(output error_entry_t entry, output int unsigned level);
-  logic [31:0] info;
-  logic [31:0] value;
-  reg_read(REG_ERR_COUNT, value);
-  level = int'(value[2:0]);
-  reg_read(REG_ERR_INFO, info);
-  entry.source = info[3:0];
-  entry.code = info[15:8];
-  entry.sq_index = int'(info[31:16]);
-  reg_read(REG_ERR_TAG, entry.tag);
-  reg_read(REG_ERR_ADDR_LO, value);
-  entry.addr[31:0] = value;
-  reg_read(REG_ERR_ADDR_HI, value);
-  entry.addr[63:32] = value;
-  if (level != 0) reg_write(REG_ERR_POP, 32'h1);
+  fw.pop_error(entry, level);
 endtask
 
 task automatic expect_error(logic [3:0] source, logic [7:0] code, int unsigned sq_index, logic [63:0] addr,
@@ -584,15 +488,7 @@ task automatic expect_error(logic [3:0] source, logic [7:0] code, int unsigned s
 endtask
 
 task automatic read_stats(output int unsigned stats[STAT_COUNT]);
-  for (int i = 0; i < STAT_COUNT; i++) begin
-    logic [31:0] value;
-    if (i == STAT_UNMAPPED) begin
-      stats[i] = 0;
-      continue;
-    end
-    reg_read(REG_STAT_BASE + 12'(4 * i), value);
-    stats[i] = value;
-  end
+  fw.read_stats(stats);
 endtask
 
 // Symbols of generated frames: the marker at full scale, then a small random payload
@@ -755,12 +651,112 @@ endtask
 // Firmware calls that the tests make many times, as class methods, because Verilator inlines a module task at
 // every call and would otherwise build each test into one very large C++ function
 class firmware;
+  task reg_write(logic [11:0] address, logic [31:0] data);
+    bit slverr;
+    apb.write(address, data, slverr);
+    if (slverr) fail($sformatf("PSLVERR on write of 0x%08h to 0x%03h", data, address));
+  endtask
+
+  task reg_read(logic [11:0] address, output logic [31:0] data);
+    bit slverr;
+    apb.read(address, data, slverr);
+    if (slverr) fail($sformatf("PSLVERR on read of 0x%03h", address));
+  endtask
+
   task reg_expect(logic [11:0] address, logic [31:0] expected, logic [31:0] mask, string what);
     logic [31:0] data;
     reg_read(address, data);
     if ((data & mask) !== (expected & mask))
       fail($sformatf(
            "%s: register 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", what, address, data, expected, mask));
+  endtask
+
+  task reg_poll(logic [11:0] address, logic [31:0] mask, logic [31:0] value, longint unsigned limit,
+                string what);
+    logic [31:0] data;
+    longint unsigned start = cycle;
+    forever begin
+      reg_read(address, data);
+      if ((data & mask) == value) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: register 0x%03h still 0x%08h after %0d cycles", what, address, data, limit));
+        break;
+      end
+      wait_cycles(8);
+    end
+  endtask
+
+  task load_tables(logic [10:0] outer[$], int unsigned nu_outer, logic [10:0] inner[$], int unsigned nu_inner,
+                   bit expect_outer_valid = 1'b1, bit expect_inner_valid = 1'b1);
+    logic [31:0] status;
+    foreach (outer[e]) reg_write(REG_TRELLIS_OUTER + 12'(4 * e), 32'(outer[e]));
+    foreach (inner[e]) reg_write(REG_TRELLIS_INNER + 12'(4 * e), 32'(inner[e]));
+    reg_write(REG_TABLE_CFG, 32'(nu_outer) | (32'(nu_inner) << 4));
+    reg_write(REG_TABLE_COMMIT, 32'h3);
+    reg_poll(REG_TABLE_STATUS, 32'h30, 32'h0, 100_000, "table commit");
+    reg_read(REG_TABLE_STATUS, status);
+    if (status[TABLE_ST_OUTER_VALID] != expect_outer_valid || status[TABLE_ST_INNER_VALID] != expect_inner_valid)
+      fail($sformatf(
+           "TABLE_STATUS 0x%08h, expected outer valid %0d and inner valid %0d",
+           status,
+           expect_outer_valid,
+           expect_inner_valid
+           ));
+  endtask
+
+  task program_slot(int unsigned slot, slot_t cfg, bit expect_valid = 1'b1, bit expect_divides = 1'b1);
+    logic [11:0] base = REG_SLOT_BASE + REG_SLOT_STRIDE * 12'(slot);
+    logic [31:0] status;
+    int unsigned n = kept_bits(cfg.k, cfg.period, cfg.mask);
+    reg_write(base + SLOT_K, 32'(cfg.k));
+    reg_write(base + SLOT_PUNCT, 32'(cfg.period) | (32'(cfg.mask) << 16));
+    reg_write(base + SLOT_QPP_F1, 32'(cfg.f1));
+    reg_write(base + SLOT_QPP_F2, 32'(cfg.f2));
+    reg_write(base + SLOT_CRC, 32'(cfg.crc_len));
+    reg_write(base + SLOT_POLY, cfg.crc_poly);
+    reg_write(base + SLOT_OPTIONS, 32'(cfg.scale) | (32'(cfg.rule) << 8));
+    reg_write(base + SLOT_COMMIT, 32'h1);
+    reg_poll(base + SLOT_STATUS, 32'h8, 32'h0, 25_000, $sformatf("slot %0d commit", slot));
+    reg_read(base + SLOT_STATUS, status);
+    if (!status[SLOT_ST_COMMITTED] || status[SLOT_ST_VALID] != expect_valid)
+      fail($sformatf("slot %0d status 0x%08h, expected committed and valid %0d", slot, status, expect_valid));
+    if (expect_valid && (status[SLOT_ST_S_DIVIDES_N] != expect_divides || int'(status[30:16]) != n))
+      fail($sformatf("slot %0d status 0x%08h, expected N %0d and S divides N %0d", slot, status, n, expect_divides));
+    slots[slot] = cfg;
+    note($sformatf(
+         "slot %0d committed: K %0d, P %0d, mask 0x%0h, N %0d, f1 %0d, f2 %0d, generation %0d",
+         slot,
+         cfg.k,
+         cfg.period,
+         cfg.mask,
+         n,
+         cfg.f1,
+         cfg.f2,
+         status[15:8]
+         ));
+  endtask
+
+  task setup_rings(int unsigned sq_size_log2, int unsigned cq_size_log2);
+    sq_log2 = sq_size_log2;
+    cq_log2 = cq_size_log2;
+    reg_write(REG_SQ_BASE_LO, SQ_BASE[31:0]);
+    reg_write(REG_SQ_BASE_HI, SQ_BASE[63:32]);
+    reg_write(REG_SQ_SIZE, 32'(sq_size_log2));
+    reg_write(REG_CQ_BASE_LO, CQ_BASE[31:0]);
+    reg_write(REG_CQ_BASE_HI, CQ_BASE[63:32]);
+    reg_write(REG_CQ_SIZE, 32'(cq_size_log2));
+    mem.fill(CQ_BASE, (1 << cq_size_log2) * 2, POISON);
+    rings_set = 1'b1;
+  endtask
+
+  task setup_rx(int unsigned slot, bit en_a, bit en_b, int unsigned weight_a, int unsigned weight_b,
+                logic [63:0] marker, int unsigned acquire, int unsigned track, int unsigned misses);
+    reg_write(REG_RX_CHAN, 32'(en_a) | (32'(en_b) << 1) | (32'(weight_a) << 8) | (32'(weight_b) << 12));
+    reg_write(REG_RX_SLOT, 32'(slot));
+    reg_write(REG_MARKER_LO, marker[31:0]);
+    reg_write(REG_MARKER_HI, marker[63:32]);
+    reg_write(REG_SYNC_THRESH, 32'(acquire) | (32'(track) << 16));
+    reg_write(REG_FLYWHEEL, 32'(misses));
   endtask
 
   task post(job_t job, bit ring = 1'b1);
@@ -826,6 +822,45 @@ class firmware;
     end
   endtask
 
+  task wait_done(int unsigned serial, longint unsigned limit = 3_000_000);
+    longint unsigned start = cycle;
+    while (done_ptr <= serial) begin
+      if (cycle - start > limit) begin
+        fail($sformatf("job %0d not completed after %0d cycles", serial, limit));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task wait_fetch(int unsigned serial, longint unsigned limit = 3_000_000);
+    longint unsigned start = cycle;
+    while (fetch_ptr <= serial) begin
+      if (cycle - start > limit) begin
+        fail($sformatf("job %0d not fetched after %0d cycles", serial, limit));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task pop_error(output error_entry_t entry, output int unsigned level);
+    logic [31:0] info;
+    logic [31:0] value;
+    reg_read(REG_ERR_COUNT, value);
+    level = int'(value[2:0]);
+    reg_read(REG_ERR_INFO, info);
+    entry.source = info[3:0];
+    entry.code = info[15:8];
+    entry.sq_index = int'(info[31:16]);
+    reg_read(REG_ERR_TAG, entry.tag);
+    reg_read(REG_ERR_ADDR_LO, value);
+    entry.addr[31:0] = value;
+    reg_read(REG_ERR_ADDR_HI, value);
+    entry.addr[63:32] = value;
+    if (level != 0) reg_write(REG_ERR_POP, 32'h1);
+  endtask
+
   task expect_error(logic [3:0] source, logic [7:0] code, int unsigned sq_index, logic [63:0] addr,
                     bit check_addr = 1'b1);
     error_entry_t entry;
@@ -849,6 +884,18 @@ class firmware;
     end else begin
       note($sformatf("error log: source %0d code 0x%02h job %0d addr 0x%016h", entry.source, entry.code,
                      entry.sq_index, entry.addr));
+    end
+  endtask
+
+  task read_stats(output int unsigned stats[STAT_COUNT]);
+    for (int i = 0; i < STAT_COUNT; i++) begin
+      logic [31:0] value;
+      if (i == STAT_UNMAPPED) begin
+        stats[i] = 0;
+        continue;
+      end
+      reg_read(REG_STAT_BASE + 12'(4 * i), value);
+      stats[i] = value;
     end
   endtask
 endclass
