@@ -665,32 +665,33 @@ CI time
 ``bash .ci/run`` runs ``make ci``, which starts lint, test on both builds with coverage, elab, formal and mutants side
 by side, and then coverage. The target is half an hour.
 
-The last finished run, on this tree before its last change to ``dv/tb/rsc_tb_fw.svh``, took 52 min 12 s on 8 cores
-with 75 minutes of user and 7 minutes of system CPU time. Other engineers' builds and two layouts shared the machine,
-and its one-minute load average was 17 to 61 (mean 40) over the run. It passed 139 tests of the large build and 132 of
-the small build, each with one known failure, and lint, elab, formal and coverage passed. The mutants failed, because
-the runner's 30-minute limit stopped two of them (``m004`` and ``m005``) while their testbenches were still compiling
-beside the test compiles of both builds. On 2 cores the run is estimated at about 41 minutes from its CPU time, and
-this was not measured (see Known issues). An earlier run, on an older tree beside unit layouts, took 27 min 51 s with
-155 minutes of user and 12 minutes of system CPU time. A run of the tree just before the tests moved into class
-methods, on the same machine in the same hour, was stopped after 40 minutes, after the kernel had ended the compile of
-the top-level testbench's 61 MB file for lack of memory (``cc1plus`` at 6.3 GB), so it gives no time.
+The run of this tree took 28 min 16 s on 8 cores with 70 minutes of user and 7 minutes of system CPU time, and it
+passed. Other engineers' builds and two layouts shared the machine, and its one-minute load average was 9 to 57 (mean
+37) over the run. It passed 139 tests of the large build and 132 of the small build, each with one known failure, and
+the mutants gave 27 killed, 1 proved equivalent and 2 waived. On 2 cores it is estimated at about 39 minutes from its
+CPU time, and this was not measured (see Known issues). A run of the tree before its last change to
+``dv/tb/rsc_tb_fw.svh`` took 52 min 12 s at a mean load average of 40, with 82 minutes of CPU time, and failed because
+the mutant runner's 30-minute limit stopped ``m004`` and ``m005`` while their testbenches were still compiling. An
+earlier run, on an older tree beside unit layouts, took 27 min 51 s with 167 minutes of CPU time. A run of the tree just
+before the tests moved into class methods, on the same machine in the same hour, was stopped after 40 minutes, after
+the kernel had ended the compile of the top-level testbench's 61 MB file for lack of memory (``cc1plus`` at 6.3 GB), so
+it gives no time.
 
 The table gives the largest generated C++ file of each testbench and its compile time (Verilator and C++) in the
-coverage builds of ``bash .ci/run``, before the change (the stopped run) and after it (the run above). The times depend
-mostly on the load, which was lower at the start of the earlier run.
+coverage builds of ``bash .ci/run``, before the change (the stopped run) and after it (the run of this tree). The
+times depend mostly on the load, which was lower at the start of the stopped run.
 
 =============  ======================  ====================  =========================  ========================
 Testbench      Largest before (MB)     Largest after (MB)    Compile before (s)         Compile after (s)
 =============  ======================  ====================  =========================  ========================
-top level      61.4 large, 61.3 small  2.3 large, 2.1 small  2,194 large, small killed  1,720 large, 1,620 small
-register file  8.0                     1.9                   195 large, 187 small       477 large, 454 small
-control path   32.3                    0.8                   654 large, 816 small       214 large, 198 small
-datapath       1.8 large, 1.3 small    1.8 large, 1.3 small  359 large, 250 small       837 large, 657 small
-SISO engine    0.7                     0.7                   97 large, 178 small        209 large, 299 small
-receive path   0.2 large, 0.4 small    0.2 large, 0.4 small  34 large, 33 small         223 large, 215 small
-encoder        0.3                     0.3                   36 large, 36 small         143 large, 164 small
-RAM wrapper    0.4                     0.4                   55 large, 125 small        161 large, 162 small
+top level      61.4 large, 61.3 small  2.3 large, 2.0 small  2,194 large, small killed  1,075 large, 1,027 small
+register file  8.0                     1.9                   195 large, 187 small       331 large, 329 small
+control path   32.3                    0.8                   654 large, 816 small       234 large, 252 small
+datapath       1.8 large, 1.3 small    1.8 large, 1.3 small  359 large, 250 small       741 large, 576 small
+SISO engine    0.7                     0.7                   97 large, 178 small        254 large, 348 small
+receive path   0.2 large, 0.4 small    0.2 large, 0.4 small  34 large, 33 small         121 large, 112 small
+encoder        0.3                     0.3                   36 large, 36 small         129 large, 125 small
+RAM wrapper    0.4                     0.4                   55 large, 125 small        136 large, 133 small
 =============  ======================  ====================  =========================  ========================
 
 The top-level testbench's compile of the small build without coverage was timed on both trees side by side on 3 cores

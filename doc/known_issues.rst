@@ -159,16 +159,15 @@ Implementation and sign-off
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
    * - CI's time on a 2-core machine is estimated, not measured, and is past the half hour.
-     - The last finished ``bash .ci/run`` took 52 min 12 s on 8 cores at a mean load average of 40, with 82 minutes of
-       CPU time, so it is estimated at about 41 minutes on 2 cores (Implementation, section CI time). An earlier run
+     - ``bash .ci/run`` of this tree took 28 min 16 s on 8 cores at a mean load average of 37, with 77 minutes of CPU
+       time, so it is estimated at about 39 minutes on 2 cores (Implementation, section CI time). An earlier run
        beside unit layouts took 27 min 51 s with 167 minutes of CPU time, when the top-level testbench still compiled
        one file of 40 MB at ``-O0``.
    * - The mutants can fail CI on a loaded machine by their time limit alone.
      - ``run_mutants.py`` stops a mutant after 30 minutes, its testbench compile included, and runs four at a time at a
-       lower priority beside the test compiles. In the last finished ``bash .ci/run`` (load average up to 61) ``m004``
-       and ``m005`` were stopped while their testbenches compiled, so ``make mutants`` failed, while every other mutant
-       was killed, proved equivalent or waived as before. Both were killed in the run of the tree before the tests
-       moved into class methods, which started on an idle machine and was stopped later.
+       lower priority beside the test compiles. In the run of the tree before its last testbench change (load average
+       up to 61) ``m004`` and ``m005`` were stopped while their testbenches compiled, so ``make mutants`` failed. Both
+       were killed in the run of this tree and in the stopped run before the tests moved into class methods.
    * - The register file testbench draws other random configurations in its coverage build than without coverage,
        for the same seed.
      - ``regfile_slot`` at ``SEED=1`` on the small build makes 9,457 checks with coverage and 9,029 without, on the
