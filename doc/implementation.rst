@@ -671,11 +671,40 @@ CI time
 ``bash .ci/run`` runs ``make ci``, which starts lint, test on both builds with coverage, elab, formal and mutants side
 by side, and then coverage. The target is half an hour.
 
-The run of an earlier tree, before the interrupt timing change, took 27 min 51 s on 8 cores, with 155 minutes of user and 12 minutes of system CPU time, while
-unit layouts ran beside it. Its two top-level testbench compiles took 1,214 s (large build) and 1,177 s (small build).
-On 2 cores it is estimated at about 84 minutes from that CPU time, and this was not measured (see Known issues). It
-passed 139 tests of the large build and 132 of the small build, each with one known failure, ``top_irq_mask``, which
-passes on this tree.
+The run of the tree that moved the tests into class methods took 28 min 16 s on 8 cores with 70 minutes of user and 7 minutes of system CPU time, and it
+passed. Other engineers' builds and two layouts shared the machine, and its one-minute load average was 9 to 57 (mean
+37) over the run. It passed 139 tests of the large build and 132 of the small build, each with one known failure, and
+the mutants gave 27 killed, 1 proved equivalent and 2 waived. On 2 cores it is estimated at about 39 minutes from its
+CPU time, and this was not measured (see Known issues). A run of the tree before its last change to
+``dv/tb/rsc_tb_fw.svh`` took 52 min 12 s at a mean load average of 40, with 82 minutes of CPU time, and failed because
+the mutant runner's 30-minute limit stopped ``m004`` and ``m005`` while their testbenches were still compiling. An
+earlier run, on an older tree beside unit layouts, took 27 min 51 s with 167 minutes of CPU time. A run of the tree just
+before the tests moved into class methods, on the same machine in the same hour, was stopped after 40 minutes, after
+the kernel had ended the compile of the top-level testbench's 61 MB file for lack of memory (``cc1plus`` at 6.3 GB), so
+it gives no time.
+
+The table gives the largest generated C++ file of each testbench and its compile time (Verilator and C++) in the
+coverage builds of ``bash .ci/run``, before the change (the stopped run) and after it (that run). The
+times depend mostly on the load, which was lower at the start of the stopped run.
+
+=============  ======================  ====================  =========================  ========================
+Testbench      Largest before (MB)     Largest after (MB)    Compile before (s)         Compile after (s)
+=============  ======================  ====================  =========================  ========================
+top level      61.4 large, 61.3 small  2.3 large, 2.0 small  2,194 large, small killed  1,075 large, 1,027 small
+register file  8.0                     1.9                   195 large, 187 small       331 large, 329 small
+control path   32.3                    0.8                   654 large, 816 small       234 large, 252 small
+datapath       1.8 large, 1.3 small    1.8 large, 1.3 small  359 large, 250 small       741 large, 576 small
+SISO engine    0.7                     0.7                   97 large, 178 small        254 large, 348 small
+receive path   0.2 large, 0.4 small    0.2 large, 0.4 small  34 large, 33 small         121 large, 112 small
+encoder        0.3                     0.3                   36 large, 36 small         129 large, 125 small
+RAM wrapper    0.4                     0.4                   55 large, 125 small        136 large, 133 small
+=============  ======================  ====================  =========================  ========================
+
+The top-level testbench's compile of the small build without coverage was timed on both trees side by side on 3 cores
+with ccache disabled (``CCACHE_DISABLE=1 python3 scripts/run_tests.py --build small --test top_reg_reset --jobs 3``).
+Before the change it took 731 s with 388 s of user CPU time and 5.6 GB of memory in one compiler process, and after
+it 193 s with 251 s and 0.6 GB. Its largest file went from 54.4 MB to 1.0 MB. The register file testbench without
+coverage compiled in 562 s before and 234 s after (``make test BUILD=small``, load average about 45).
 
 Adding files and tests
 ----------------------
@@ -691,10 +720,28 @@ You register a test with one line in ``dv/tests/<unit>.list``::
 The runner compiles ``rtl/rsc_<build>.f``, the SRAM models, the checkers and the testbench list with ``-GS=8`` or
 ``-GS=2`` and ``--x-assign unique --x-initial unique``, then runs the binary with ``+seed=``, ``+out=``,
 ``+verilator+rand+reset+2`` and ``+verilator+seed+`` set from ``SEED``, so every test starts from a random initial
-state. The generated C++ is built at ``-O1``, except a file over 3 MB (the main coroutines of the top-level and register
-file testbenches, which hold every inlined task), which stays at ``-O0``. The runner starts the compiles first, the
-top-level testbench's leading, and then the tests with the longest time limits, and it reuses unchanged objects through
-ccache when it is installed.
+state. Every generated C++ file is built at ``-O1``. The runner fails the compile of a testbench, before GCC starts,
+when Verilator has written a C++ file over 8 MB (8,000,000 bytes), and it stops a compile after 30 minutes. The runner
+starts the compiles first, the top-level testbench's leading, and then the tests with the longest time limits, and it
+reuses unchanged objects through ccache when it is installed.
+
+Verilator inlines a module task at every call, so a testbench whose main initial block calls every test builds them all
+into one C++ function, which GCC compiles in minutes even at ``-O0``. It keeps a class method as a function of its own.
+The top-level and register file testbenches therefore call each test from its own method of a class ``test_runner``
+(``dv/tb/rsc_tb_tests.svh`` and ``dv/regfile/tb_regfile.sv``). The steps that the tests take many times are class
+methods behind module tasks of the same name, so the tests call them as before. They are the APB transfer of
+``rsc_tb_apb_master``, the register accesses, the table, slot, ring and receive path setup, ``post``, ``reap``, the
+waits for a fetch or a completion and the error log reads of ``dv/tb/rsc_tb_fw.svh`` (class ``firmware``), and the APB
+accesses and commit checks of the register file testbench. A function called inside a loop is inlined into every
+unrolled pass of the loop, so the control path testbench derives its expected CRC matrix once before its column loop.
+
+To add a top-level test, you write its task in a test file, add a method that calls it to ``test_runner`` and an arm of
+``run_test`` that calls the method, and register the test in ``dv/tests/top.list``. A new test file needs one
+``include`` line in ``dv/tb/rsc_tb_tests.svh``. A test that ``run_test`` calls directly still works, but it is inlined
+into the main initial block, and the size check fails once enough of them are. A new step that many tests call goes into
+``firmware`` in the same way, with a module task of the same name that calls the method. Note that a test which writes a
+variable with a blocking assignment while a monitor writes it with a nonblocking one is rejected by Verilator
+(``BLKANDNBLK``) once it runs from a class method, so such a test clears the variable with a nonblocking assignment.
 
 A test passes only when it exits with 0, prints a line starting with ``PASS``, and prints no line containing ``FAIL``,
 ``%Error`` or ``%Fatal``. A test named in ``dv/tests/known_failures.list`` is reported as XFAIL or XPASS and does not

@@ -184,23 +184,26 @@ Implementation and sign-off
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
    * - CI's time on a 2-core machine is estimated, not measured, and is past the half hour.
-     - ``bash .ci/run`` of this tree took 27 min 51 s on 8 cores with 167 minutes of CPU time, while unit layouts ran
-       beside it, so it is estimated at about 84 minutes on 2 cores (Implementation, section CI time). The C++ builds
-       of the testbenches take about half of the test step's CPU time, the simulations a fifth and the reference
-       model's vector generation a sixth.
-   * - The main initial block of the top-level testbench compiles to one C++ file of 40 MB (53 MB with coverage),
-       because Verilator inlines every task into its caller.
-     - It is the longest single compile of CI (two to seven minutes at ``-O0`` on a loaded 8-core machine) and it
-       stays at ``-O0``, because GCC at ``-O1`` was stopped after half an hour on it. Two runs of ``bash .ci/run`` that
-       shared the machine with two unit layouts reached the runner's former 30-minute compile limit on the coverage
-       build of the top-level testbench, one of them after 17 minutes in Verilator, so every top-level test of that
-       build failed. An earlier passing run compiled it in 1,491 s (large build) and 1,446 s (small build). The limit
-       is now one hour (``scripts/run_tests.py``). The register file testbench has
-       three such files of up to 6.9 MB. Marking the larger tasks ``/*verilator no_inline_task*/`` was tried. It took
-       the largest file to about 1 MB, every file to ``-O1`` and the top-level compile to about half its time, and 27
-       compared tests gave the same logs. It was not adopted, because Verilator then stops on ``IMPURE`` for every
-       task that uses a testbench variable, and its manual warns that a simulation with that warning waived may
-       differ from other simulators.
+     - ``bash .ci/run`` of this tree took 28 min 16 s on 8 cores at a mean load average of 37, with 77 minutes of CPU
+       time, so it is estimated at about 39 minutes on 2 cores (Implementation, section CI time). An earlier run
+       beside unit layouts took 27 min 51 s with 167 minutes of CPU time, when the top-level testbench still compiled
+       one file of 40 MB at ``-O0``.
+   * - The mutants can fail CI on a loaded machine by their time limit alone.
+     - ``run_mutants.py`` stops a mutant after 30 minutes, its testbench compile included, and runs four at a time at a
+       lower priority beside the test compiles. In the run of the tree before its last testbench change (load average
+       up to 61) ``m004`` and ``m005`` were stopped while their testbenches compiled, so ``make mutants`` failed. Both
+       were killed in the run of this tree and in the stopped run before the tests moved into class methods.
+   * - The register file testbench draws other random configurations in its coverage build than without coverage,
+       for the same seed.
+     - ``regfile_slot`` at ``SEED=1`` on the small build makes 9,457 checks with coverage and 9,029 without, on the
+       tree before and after the tests moved into class methods alike. The configurations agree up to the first CRC
+       polynomial drawn with ``$urandom``, which Verilator evaluates twice for a field that spans two words of the
+       slot record. The cause of the difference between the builds was not traced. Either build is repeatable, so
+       a failure is reproduced with the build and seed that showed it.
+   * - ``make gate-sim`` builds the netlist model at ``-O0`` and does not check the size of its generated C++.
+     - The 8 MB check and the ``-O1`` build are in ``scripts/run_tests.py``, which ``make gate-sim`` does not use. Its
+       netlist of cell functions was not sized against the check, and the gate-level testbench was not compiled
+       again after the top-level tests moved into class methods.
    * - The encoder's layout misses timing: by 0.219 ns of setup at the slow corner with a 0.3 ns hold margin, and by
        0.086 ns of hold at the fast corner with a 0.1 ns margin.
      - Both runs of ``make pnr DESIGN=rsc_encoder_pnr`` (940 um die, placement density 0.4, more of Metal2 and Metal3

@@ -307,13 +307,3 @@ task automatic test_stat_counters();
   expect_counter(REG_STAT_OVERFLOWS, 0, "STAT_OVERFLOWS after a write");
   expect_counter(REG_STAT_DESKEWS, 0, "STAT_DESKEWS after a write");
 endtask
-
-task automatic run_iface_test(string name);
-  case (name)
-    "desc_reserved": test_desc_reserved();
-    "ring_resize": test_ring_resize();
-    "ring_setup_busy": test_ring_setup_busy();
-    "stat_counters": test_stat_counters();
-    default: fail($sformatf("unknown test %s", name));
-  endcase
-endtask
