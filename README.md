@@ -20,6 +20,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Two-channel diversity combining with run-time weights and erasures.
 - Frame synchronizer for a programmable 64-bit marker and its inverse, with slip realignment, flywheel and loss reporting.
 - Up to 16 iterations, stopped early on a CRC pass (16, 24 or 32-bit programmable polynomial) or stable hard decisions.
+- A max-log-MAP engine beside the SOVA engine in every lane, chosen per configuration slot, with sliding windows of 32 steps.
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
@@ -55,6 +56,8 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 19.95 Mbit/s (26,278 cycles per job) | `make test BUILD=large TEST=top_throughput_large` |
 | Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (100,023 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
 | Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 18.50 Mbit/s large (28,339 cycles per job), 4.84 Mbit/s small (108,225 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
+| Throughput in max-log-MAP mode, same jobs as the two rows above | 18 Mbit/s large, 4.8 Mbit/s small | 18.73 Mbit/s large (27,998 cycles per job), 5.15 Mbit/s small (101,743 cycles per job) | `make test BUILD=large TEST=top_throughput_large_map`, `make test BUILD=small TEST=top_throughput_small_map` |
+| Throughput in max-log-MAP mode with the general inner code, same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 17.45 Mbit/s large (30,051 cycles per job), 4.77 Mbit/s small (109,937 cycles per job), both missed, see known issues | `make test BUILD=large TEST=top_throughput_large_map_gen`, `make test BUILD=small TEST=top_throughput_small_map_gen` |
 | Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | 0.001 dB (fixed point 2.024 dB, floating point 2.023 dB) | `make model MODEL_ARGS="--workers 2"` |
 | Reference check, information bits and errors per point | at least 1,000,000 bits and 100 errors | 2,162,688 bits with 320 fixed-point and 263 floating-point errors at 2.00 dB, 1,572,864 bits with 102 and 125 errors at 2.05 dB | `make model MODEL_ARGS="--workers 2"` |
 | BER 1e-4 reached, K = 2,048, rate 1/2, inner code (1 + D^2)/(1 + D + D^2), large build, fixed point | none set | at 14.17 dB, on an earlier tree | `make model` with `--inner rec_4_n`, see Implementation, section Reference model curves |
