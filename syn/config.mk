@@ -113,7 +113,8 @@ DIE_SIDE_rsc_encoder_pnr = 940
 PLACE_DENSITY_rsc_encoder_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_encoder_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 # Repaired to 0.1 ns, an interleaver macro address pin missed hold by 0.086 ns at the fast corner
-# after detailed routing, so the encoder gets 0.3 ns of hold margin.
+# after detailed routing, so the encoder gets 0.3 ns of hold margin. Its routed wires take 0.29 ns
+# of that at a macro data pin.
 HOLD_SLACK_MARGIN_rsc_encoder_pnr = 0.3
 
 # At S = 2 the iteration controller's 12 macros stood in three columns with 40 um channels on a
@@ -124,9 +125,9 @@ HOLD_SLACK_MARGIN_rsc_encoder_pnr = 0.3
 DIE_SIDE_rsc_iter_ctrl_pnr = 1700
 
 # The large build's decision memory (rsc_dec_mem at S = 8) has 16 macros of 784 um by 64 um in
-# two columns of four facing pairs. The macros block every layer up to Metal4 that runs vertically,
-# so all wires between the channels run in the 236 um spine and the 75 um margins, which take a
-# 2,000 um die.
+# two columns of four facing pairs. The macros block both vertical routing layers (Metal2 and
+# nearly all of Metal4), so every wire between the channels runs in the 236 um spine or the 75 um
+# and 80 um margins, which take a 2,000 um die.
 DIE_SIDE_rsc_dec_mem = 2000
 
 # The job engine's 5,575 port bits would need a 1,270 um die two tracks apart, so they sit one
