@@ -251,8 +251,10 @@ RSZ-0060 in the AXI manager, the hard decision traceback and the iteration contr
 The large build's decision memory stopped in the same way in its first run, after 2,602 hold buffers at the 0.2 ns
 margin, and gets the same settings.
 The encoder is repaired to 0.3 ns, because in its first finished run the routed wires took more than a 0.1 ns margin at
-an SRAM macro address pin. The results table at the end of this section checks the hold slack of the routed layout at
-both corners.
+an SRAM macro address pin. The routed wires of its passing run took 0.29 ns of that margin at a macro data pin, so the
+margin stays. It costs setup time, because the ``job_crc_cols`` ports feed the CRC column sum directly: the hold
+repair puts delay cells on that sum, six of them (3.9 ns) on the worst path after clock tree synthesis. The results
+table at the end of this section checks the hold slack of the routed layout at both corners.
 
 Macro floorplans
 ~~~~~~~~~~~~~~~~
@@ -268,15 +270,25 @@ separates the two blocks. Every band runs out to a core edge, and ``syn/units/rs
 port pins only where an edge meets a band or the spine, so that no port wire has to pass a macro on its way to the
 cells.
 
+The large build's decision memory (``rsc_dec_mem``) has its 16 macros in two columns, one for each buffer. Banks 2k
+and 2k + 1 face each other with their pins across a 200 um channel, and the pairs sit back to back with a 20 um gap
+that is a placement blockage. The 64x64 macro is 784 um wide and 64 um high, with all of its pins along one long edge,
+and it blocks Metal2 and Metal3 and 94 % of Metal4 over its full height. Every vertical wire between the channels, such
+as the read select over the 16 banks, therefore runs in the 236 um spine between the columns or in the 75 um and 80 um
+margins beside them, which sets the die at 2,000 um. On an 1,800 um die with a 47 um spine, global routing ended with
+two Metal3 overflows where the pin rows meet the column edges. With each macro facing a channel of its own and an
+85 um spine, it still had 672 overflowed edges after 10 of its 30 extra iterations, most of them wires that crossed a
+macro row.
+
 The macro placer (``rtl_macro_placer``) needed a 1,700 um die for the LLR store, spread each bank over the die and
 turned some macro pins toward the core edge. A macro edge is kept clear of the TopMetal1 straps, because a strap within
 the halo of the macro power grid loses its vias to the Metal1 rails (PDN-0110). The dies of the LLR store and the
 iteration controller are set by their macros, so their cells fill only a small part of the core between them. At
 800 um the encoder's cells filled 57 % of the core left by its macros after global placement, so its die is 940 um.
 
-The floorplans below are from runs stopped after placement, apart from the iteration controller's, which is read from
-the placement of its full run. Cells are counted after synthesis, and the cell area after global placement includes the
-tie cells and buffers that the flow adds.
+The floorplans below are from runs stopped after placement, apart from those of the iteration controller and the
+decision memory, which are read from the placement of their full runs. Cells are counted after synthesis, and the cell
+area after global placement includes the tie cells and buffers that the flow adds.
 
 .. list-table::
    :header-rows: 1
@@ -314,6 +326,14 @@ tie cells and buffers that the flow adds.
      - 86,692
      - 7.5 %
      - ``make pnr DESIGN=rsc_iter_ctrl_pnr``
+   * - rsc_dec_mem
+     - 2,000
+     - 16 of 64x64
+     - 0.808
+     - 5,968
+     - 157,814
+     - 5.2 %
+     - ``make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"``
 
 Layout tops of reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -331,9 +351,7 @@ Three units have a layout top of reduced size:
   top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each
   extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large
   build's decision memory of 16 macros and its read select over 16 banks is laid out on its own
-  (``make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"``), with its macros in two columns, one for each buffer,
-  where banks 2k and 2k + 1 face each other with their pins across a 120 um channel. That layout has not finished
-  (see Known issues).
+  (``make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"``) with the floorplan given under Macro floorplans.
 - The register file's ``SLOTS`` parameter, ``NUM_SLOTS`` (4) unless set, sizes its slot registers, and
   ``rsc_regfile_pnr`` keeps one slot. The slots are identical copies that take the shared write data and the one
   commit engine's result and feed the same read-out, commit, receive and job engine selections, so one slot holds their
@@ -522,18 +540,18 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - pass
      - ``make pnr DESIGN=rsc_out_packer_pnr``
    * - rsc_encoder_pnr
-     - 14,350
+     - 14,369
      - 2
-     - 477,308
+     - 481,688
      - 0.884
-     - 59 %
-     - -0.219
-     - 0.863
-     - 5.832
-     - 0.223
-     - 25,330 of 25,330
+     - 60 %
+     - 1.291
+     - 0.317
+     - 6.614
+     - 0.010
+     - 25,531 of 25,531
      - 0
-     - FAIL: negative setup slack at the slow corner
+     - pass
      - ``make pnr DESIGN=rsc_encoder_pnr``
    * - rsc_job_engine_pnr
      - 16,719
@@ -577,6 +595,20 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_axi_mgr_pnr``
+   * - rsc_dec_mem
+     - 5,968
+     - 16
+     - 1,041,310
+     - 4.000
+     - 27 %
+     - 4.473
+     - 0.471
+     - 8.684
+     - 0.093
+     - 17,890 of 17,890
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"``
 
 The table is from ``python3 scripts/pnr_table.py`` on the finished runs. The metric manager's detailed routing was
 stopped once during its antenna repair and then run again from its global route with the flow's ``do-5_2_route`` and
@@ -589,17 +621,24 @@ slots, after a hold repair that added 6,632 buffers at a 0.2 ns margin. The reli
 with a core at 25 % utilization, a placement density of 0.4 and the output packer's layer settings. Its two runs at the
 defaults did not finish detailed routing, and the better one had 7,215 violations after its second pass.
 
-The encoder misses timing in both of its runs. The run in the table, on this tree, repairs hold to 0.3 ns and misses
-setup at the slow corner by 0.219 ns on the path from the ``job_start`` port to the CRC register of the outer code. The
-earlier run, on the tree before the configuration path carried one slot, repaired hold to 0.1 ns, met setup with
-0.086 ns and missed hold at the fast corner by 0.086 ns at an address pin of an interleaver macro (see Known issues).
+The encoder's outer code starts a clock after the job, from a registered start and CRC length, and its inner code
+takes registered copies of ``N``, ``delta0`` and ``dd``. No path from a port of ``rsc_encoder_pnr`` then runs through
+the CRC column sum or the permutation adds. The reader still starts on the job start, so the first data read keeps its
+cycle. Its worst setup path, with 1.291 ns, runs from the reader's buffer pointer through the word select and the CRC
+column sum to the CRC register, and its worst hold slack, 0.010 ns at the fast corner, is at a data pin of an
+interleaver macro. Before this change the encoder's layout missed setup at the slow corner by 0.219 ns from the
+``job_start`` port to the CRC register.
 
-Thirteen units pass. They are the ingress, the frame synchronizer, the LLR store, the QPP generator, the iteration
+The decision memory is laid out from ``rsc_dec_mem`` itself with ``DESIGN_PARAMS="S 8 DEPTH 33"``, which
+``scripts/pnr_table.py`` leaves out of the command it prints. Its global routing removed the overflow in 9 of its 30
+extra iterations, and its detailed routing went from 15,063 violations after the first pass to none after the eighth.
+
+Fifteen layouts pass. They are the ingress, the frame synchronizer, the LLR store, the QPP generator, the iteration
 controller, the metric manager, the hard decision traceback, the output calculation, the reliability update, the output
-packer, the job engine, the register file (one of its four slots) and the AXI manager. Their worst setup slack is
-0.866 ns (output packer, slow corner) and their worst hold slack 0.053 ns (hard decision traceback, fast corner). Where a
-unit's RTL changed after its layout only in comments or by changes proven equivalent with eqy, the layout was not
-repeated. The register file has one logic change since its layout: its receive path configuration takes the enable straight
+packer, the encoder, the job engine, the register file (one of its four slots), the AXI manager and the large build's
+decision memory. Their worst setup slack is 0.866 ns (output packer, slow corner) and their worst hold slack 0.010 ns
+(encoder, fast corner). Where a unit's RTL changed after its layout only in comments or by changes proven equivalent
+with eqy, the layout was not repeated. The register file has one logic change since its layout: its receive path configuration takes the enable straight
 from the ``CTRL`` bit, in place of a registered copy one cycle later.
 
 Gate level

@@ -130,12 +130,12 @@ Implementation and sign-off
      - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. The
        large build meets 64 MHz there with 6.487 ns of setup slack and the small build with 5.136 ns. Wire delay, the
        reset net and hold at both corners are checked only by ``make pnr``, one unit at a time against the port
-       budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires. The encoder's layout
-       misses its budget (below).
+       budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires.
    * - ``make synth`` and ``make gate`` were not repeated on this tree.
      - Their figures are from earlier trees. Since then the register file passes the ``CTRL`` receive enable straight
-       to the receive path, in place of a registered copy one cycle later, and the other RTL changes are comments and
-       changes proven equivalent with eqy.
+       to the receive path, in place of a registered copy one cycle later, the encoder starts its outer code a clock
+       after the job from a registered start and CRC length and gives its inner code registered permutation fields,
+       and the other RTL changes are comments and changes proven equivalent with eqy.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
@@ -143,17 +143,13 @@ Implementation and sign-off
        for wires is checked only after placement. The routed LLR store of this tree has 2.017 ns of setup slack at
        the slow corner (``make pnr DESIGN=rsc_llr_store_pnr``), where its layout before the read data was registered
        had 0.112 ns from a macro to an output port.
-   * - The large build's decision memory has no finished layout.
-     - Each of its 16 banks holds 33 words of 65 bits, under the 4,096-bit threshold of ``rsc_ram``, so the bank asks
-       for the macro mapping. A bank is one 64x64 macro with the 64 data bits and a column of 33 flops with the parity
-       bits, 16 macros (0.81 mm^2) and 528 flops in all, against 140,963 cells (3.13 mm^2) of flops before. The read
-       meets timing before placement with 7.996 ns of slack (``make synth BUILD=large``). The iteration controller's
-       layout top sets S = 2, where each bank is two 256x48 macros, so the memory is laid out on its own with
-       ``make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"`` (5,968 cells after synthesis, 1,800 um die, the
-       macros in two columns of four facing pairs). Its first run stopped in hold repair at the buffer limit, and the
-       second, repaired to 0.1 ns, ended global routing with two Metal3 overflows at macro pin rows and went on to
-       detailed routing, whose first pass ended with 5,433 violations. That run had not finished when this tree was
-       released.
+   * - The encoder's layout meets hold at the fast corner by 0.010 ns.
+     - ``make pnr DESIGN=rsc_encoder_pnr`` repairs hold to a 0.3 ns margin, and the routed wires take 0.29 ns of it at
+       a data pin (``A_DIN[8]``) of an interleaver macro. With a 0.1 ns margin an earlier run missed hold by 0.086 ns
+       at an address pin of the same RAM. The margin also puts hold delay cells on the CRC column sum, which the
+       ``job_crc_cols`` ports feed directly, and these cells lengthen the encoder's own register paths through the sum
+       (3.9 ns on the worst one after clock tree synthesis). The run still meets setup at the slow corner with
+       1.291 ns. A change of wiring or placement can take the hold slack below zero.
    * - The small build's decision memory banks use two 256x48 macros each.
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
@@ -176,19 +172,6 @@ Implementation and sign-off
        compared tests gave the same logs. It was not adopted, because Verilator then stops on ``IMPURE`` for every
        task that uses a testbench variable, and its manual warns that a simulation with that warning waived may
        differ from other simulators.
-   * - The encoder's layout misses timing: by 0.219 ns of setup at the slow corner with a 0.3 ns hold margin, and by
-       0.086 ns of hold at the fast corner with a 0.1 ns margin.
-     - Both runs of ``make pnr DESIGN=rsc_encoder_pnr`` (940 um die, placement density 0.4, more of Metal2 and Metal3
-       left free in global routing) route every net with no router DRC violation. The run on this tree repairs hold to
-       0.3 ns (``syn/config.mk``) and meets hold at both corners (0.863 ns slow, 0.223 ns fast), but six paths miss
-       setup at the slow corner, the worst by 0.219 ns, from the ``job_start`` port to the CRC register of the outer
-       code. That path takes the port's 4.0 ns input budget, about 11 ns of start and load logic and the CRC column
-       sum, and a 0.62 ns hold delay cell that the repair put at the register's input. The earlier run, on the tree
-       before the configuration path carried one slot, repaired hold to 0.1 ns, met setup with 0.086 ns and missed
-       hold by 0.086 ns at the fast corner at the address pin ``A_ADDR[0]`` of an interleaver macro. These are the two
-       attempts of the release, and its best worst slack is -0.086 ns. The path was not traced further in the RTL. A fix there
-       would shorten it, for example by registering the job start inside the encoder, which moves the ENCODE start by
-       one cycle and the specified start timing with it. It was not made.
    * - The reliability update passes only with its third run's settings.
      - Its first two runs of ``make pnr DESIGN=rsc_rtu_pnr``, at 35 % utilization and a placement density of 0.6, did
        not finish detailed routing (7,215 violations after the second pass of the better one). Each bit of
