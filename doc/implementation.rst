@@ -796,9 +796,18 @@ rule of ``dv/mutants/draw_mutants.py``.
 Reference model curves
 ----------------------
 
-The fixed-point loss at K = 2,048 and rate 1/2 is taken from ``make model MODEL_ARGS="--workers 2"``. Its BER of 1e-4
-is crossed between the points at 2.00 and 2.05 dB, which hold 7 to 16 frame errors each. The slip recovery trials of
-``make test BUILD=small TEST=sync_slip SEED=11`` run at this fixed-point crossing (Eb/N0 = 2.02 dB).
+The fixed-point loss at K = 2,048 and rate 1/2 is taken from two runs at fixed points with up to 10,000,000 bits each,
+one per algorithm::
+
+   make model MODEL_ARGS="--points 1.95,2.00,2.05 --max-bits 1e7 --workers 3"
+   make model MODEL_ARGS="--algorithm map --points 1.90,1.95,2.00 --max-bits 1e7 --workers 3"
+
+The first (SOVA with the Hagenauer rule) writes ``curves.txt`` and crosses a BER of 1e-4 between 2.00 and 2.05 dB,
+with 7 to 16 frame errors per point. The second writes ``curves_map.txt`` and crosses it between 1.95 and 2.00 dB,
+with 3 to 6 frame errors per point, so its crossings rest on few frames. A point stops once it holds 1,000,000 bits and
+100 errors in both arithmetics, and ``--workers`` sets how many frames a round decodes, so the bit count of a point
+depends on it. The slip recovery trials of ``make test BUILD=small TEST=sync_slip SEED=11`` run at Eb/N0 = 2.02 dB, the
+fixed-point crossing of an earlier run of the first command with ``--workers 2`` and no fixed points.
 
 The curves of the general inner code (1 + D^2)/(1 + D + D^2) at K = 2,048 and rate 1/2 come from an earlier tree with
 the same decoder model. The first run is::

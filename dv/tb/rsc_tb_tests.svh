@@ -155,7 +155,7 @@ task automatic test_reg_reset();
     end
   end
   begin
-    logic [31:0] mask[9] = '{32'h3fff, 32'hffff_000f, 32'h7fff, 32'h7fff, 32'h3, '1, 32'h11f, 32'h0, 32'h0};
+    logic [31:0] mask[9] = '{32'h3fff, 32'hffff_000f, 32'h7fff, 32'h7fff, 32'h3, '1, 32'h31f, 32'h0, 32'h0};
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       logic [11:0] base = REG_SLOT_BASE + REG_SLOT_STRIDE * 12'(slot);
       for (int i = 0; i < 7; i++) begin

@@ -58,8 +58,11 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 18.50 Mbit/s large (28,339 cycles per job), 4.84 Mbit/s small (108,225 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
 | Throughput in max-log-MAP mode, same jobs as the two rows above | 18 Mbit/s large, 4.8 Mbit/s small | 18.73 Mbit/s large (27,998 cycles per job), 5.15 Mbit/s small (101,743 cycles per job) | `make test BUILD=large TEST=top_throughput_large_map`, `make test BUILD=small TEST=top_throughput_small_map` |
 | Throughput in max-log-MAP mode with the general inner code, same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 17.45 Mbit/s large (30,051 cycles per job), 4.77 Mbit/s small (109,937 cycles per job), both missed, see known issues | `make test BUILD=large TEST=top_throughput_large_map_gen`, `make test BUILD=small TEST=top_throughput_small_map_gen` |
-| Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | 0.001 dB (fixed point 2.024 dB, floating point 2.023 dB) | `make model MODEL_ARGS="--workers 2"` |
-| Reference check, information bits and errors per point | at least 1,000,000 bits and 100 errors | 2,162,688 bits with 320 fixed-point and 263 floating-point errors at 2.00 dB, 1,572,864 bits with 102 and 125 errors at 2.05 dB | `make model MODEL_ARGS="--workers 2"` |
+| Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | -0.020 dB, the fixed point ahead (fixed point 2.002 dB, floating point 2.022 dB) | `make model MODEL_ARGS="--points 1.95,2.00,2.05 --max-bits 1e7 --workers 3"` |
+| Reference check, information bits and errors per point | at least 1,000,000 bits and 100 errors | 1,179,648 bits with 726 fixed-point and 553 floating-point errors at 1.95 dB, 2,064,384 bits with 210 and 236 at 2.00 dB, 1,474,560 bits with 102 and 125 at 2.05 dB | the same run |
+| Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2, max-log-MAP | 0.1 dB | 0.019 dB (fixed point 1.981 dB, floating point 1.962 dB) | `make model MODEL_ARGS="--algorithm map --points 1.90,1.95,2.00 --max-bits 1e7 --workers 3"` |
+| Reference check of the max-log-MAP run | at least 1,000,000 bits and 100 errors | 1,179,648 bits with 518 fixed-point and 338 floating-point errors at 1.90 dB, 1,179,648 bits with 190 and 140 at 1.95 dB, 5,013,504 bits with 372 and 288 at 2.00 dB | the same run |
+| Gain of max-log-MAP over SOVA with the Hagenauer rule at a BER of 1e-4, same code | none set | 0.021 dB in fixed point (1.981 against 2.002 dB), 0.060 dB in floating point (1.962 against 2.022 dB) | the two runs above |
 | BER 1e-4 reached, K = 2,048, rate 1/2, inner code (1 + D^2)/(1 + D + D^2), large build, fixed point | none set | at 14.17 dB, on an earlier tree | `make model` with `--inner rec_4_n`, see Implementation, section Reference model curves |
 | Fixed-point loss at a BER of 1e-4, same code | 0.1 dB | 0.53 dB (fixed point 14.17 dB, floating point 13.63 dB), missed, on the same earlier tree | same runs |
 | Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | none set | 0.57 dB (whole frame 13.60 dB), on the same earlier tree | same runs |
