@@ -144,6 +144,19 @@ GRT_LAYER_ADJUSTMENT_rsc_job_engine_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Meta
 CORE_UTILIZATION_rsc_rtu_pnr = 25
 PLACE_DENSITY_rsc_rtu_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_rtu_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
+
+# Max-log-MAP engine sub-units
+# The alpha buffer holds 32 entries of 131 bits in flops, 4,192 bits, above the flow's default
+# limit of 4,096 bits for a memory built from flops.
+SYNTH_MEMORY_MAX_BITS_rsc_map_buffer_pnr = 4192
+# Every write data bit of the alpha buffer and the window bank goes from its port through a
+# write enable select to 32 flops, so both are repaired like the units with flop inputs.
+HOLD_SLACK_MARGIN_rsc_map_buffer_pnr = 0.1
+REPAIR_BUFFER_PERCENT_rsc_map_buffer_pnr = 100
+HOLD_SLACK_MARGIN_rsc_map_window_bank_pnr = 0.1
+REPAIR_BUFFER_PERCENT_rsc_map_window_bank_pnr = 100
+export SYNTH_MEMORY_MAX_BITS = $(or $(SYNTH_MEMORY_MAX_BITS_$(DESIGN_NAME)),4096)
+
 ifeq ($(DESIGN_NAME),rsc_job_engine_pnr)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif

@@ -1,0 +1,64 @@
+// Max-log-MAP recursion layout top
+
+module rsc_map_recursion_pnr
+  import rsc_pkg::*;
+#(
+    // Backward form, which also serves the acquisition
+    parameter bit BACKWARD = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic drop,
+
+    // Configuration
+    input siso_mode_e                       mode,
+    input logic       [ NU_W-1:0]           nu,
+    input logic       [M_MAX-1:0][1:0]      lab_m,
+    input logic       [M_MAX-1:0][1:0][1:0] lab_c,
+
+    // Step
+    input logic       step_valid,
+    input logic       step_init,
+    input map_start_e step_start,
+    input llr_t       step_llr_a,
+    input llr_t       step_llr_b,
+
+    // Acquired metrics
+    input pm_t  [      M_MAX-1:0] handover_metric,
+    input logic [MAP_REACH_W-1:0] handover_reach,
+
+    // Metrics and costs
+    output logic                              acs_valid,
+    output logic [ MAP_LABELS-1:0][LLR_W-1:0] branch_cost,
+    output pm_t  [      M_MAX-1:0]            read_metric,
+    output logic [MAP_REACH_W-1:0]            read_reach,
+    output pm_t  [      M_MAX-1:0]            metric,
+    output logic [MAP_REACH_W-1:0]            reach
+);
+
+  rsc_map_recursion #(
+      .BACKWARD(BACKWARD)
+  ) u_recursion (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .drop           (drop),
+      .mode           (mode),
+      .nu             (nu),
+      .lab_m          (lab_m),
+      .lab_c          (lab_c),
+      .step_valid     (step_valid),
+      .step_init      (step_init),
+      .step_start     (step_start),
+      .step_llr_a     (step_llr_a),
+      .step_llr_b     (step_llr_b),
+      .handover_metric(handover_metric),
+      .handover_reach (handover_reach),
+      .acs_valid      (acs_valid),
+      .branch_cost    (branch_cost),
+      .read_metric    (read_metric),
+      .read_reach     (read_reach),
+      .metric         (metric),
+      .reach          (reach)
+  );
+
+endmodule
