@@ -200,8 +200,8 @@ the section Synthesis and timing), so ``make pnr`` lays it out one unit at a tim
 as ``rsc_frame_sync_pnr``. Each layout top has flat ports, because the flow's frontend refuses interface ports at the
 top, and it sets the large build's parameters (S = 8) unless this section says otherwise. ``DESIGN_PARAMS`` overrides
 them, and a unit with flat ports of its own (such as ``rsc_ram``) can be named directly. The SISO engine is laid out by
-its sub-units (``rsc_output_calc``, ``rsc_metric_manager``, ``rsc_htu`` and ``rsc_rtu_pnr``). The max-log-MAP engine
-has the layout top ``rsc_map_engine_pnr``, with the ports of the step interface that it uses. At the end of each run
+its sub-units (``rsc_output_calc``, ``rsc_metric_manager``, ``rsc_htu`` and ``rsc_rtu_pnr``), and so is the
+max-log-MAP engine (see Max-log-MAP engine below). At the end of each run
 ``syn/final_checks.tcl`` writes the worst setup and hold slack of each corner and the routed net count to
 ``reports/.../6_final_checks.rpt``, which ``scripts/pnr_table.py`` reads with the flow's own reports.
 
@@ -233,6 +233,9 @@ has the layout top ``rsc_map_engine_pnr``, with the ports of the step interface 
    * - ``MACRO_PLACE_HALO_<unit>``
      - 40 um
      - keep-out around each SRAM macro placed by the macro placer
+   * - ``SYNTH_MEMORY_MAX_BITS_<unit>``
+     - 4,096 bits
+     - largest array that synthesis builds from flops
 
 The flow places the pins two tracks apart, on Metal2 along the top and bottom edges and on Metal3 along the left and
 right, which gives about 4.4 pins per micron of die side. A unit with many port bits therefore gets a die sized by its
@@ -355,6 +358,53 @@ so they are placed one track apart on Metal2 and Metal3, which needs about 640 u
 the cells, which fill about 36 % of its core after synthesis. At a placement density of 0.6 its first detailed routing
 pass ended with 39,242 violations, most of them Metal2 shorts and spacing, and that run was stopped in its second pass.
 With the output packer's density of 0.4 and layer settings the first pass ended with 15,390 and the run passes.
+
+Max-log-MAP engine
+~~~~~~~~~~~~~~~~~~
+
+The max-log-MAP engine's layout top ``rsc_map_engine_pnr`` has the ports of the step interface that the engine uses,
+but the engine is too big for one layout. Its three recursions, LLR stage, four window banks and two buffers come to
+about 78,000 cells in the flow's own synthesis step (``make pnr DESIGN=<top> PNR_STEP=synth``), which adds the buffers
+of its ABC script. The engine is therefore laid out by its sub-units, each from a layout top that passes the module's
+ports out and sets the engine's parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 32 22 20
+
+   * - Layout top
+     - Module and parameters
+     - Instances in the engine
+     - Cells after synthesis
+   * - ``rsc_map_recursion_pnr``
+     - ``rsc_map_recursion``, ``BACKWARD`` = 1
+     - 2 (acquisition, backward)
+     - 7,395
+   * - ``rsc_map_llr_pnr``
+     - ``rsc_map_llr``
+     - 1
+     - 22,084
+   * - ``rsc_map_window_bank_pnr``
+     - ``rsc_map_window_bank``
+     - 4
+     - 4,314
+   * - ``rsc_map_buffer_pnr``
+     - ``rsc_map_buffer``, ``WIDTH`` = 131
+     - 1 (alpha buffer)
+     - 13,717
+
+The forward pass runs the same recursion with ``BACKWARD`` = 0 (6,377 cells with ``DESIGN_PARAMS="BACKWARD 0"``). The
+two forms have the same add-compare-select loop and differ in the selects over the trellis memory. The backward
+form reads the successors of a state and looks up its edge labels by the memory, which takes the larger selects, and
+before placement it has 6.846 ns of setup slack against 6.943 ns for the forward form (``make synth BUILD=small``).
+Only the backward form is laid out. The output buffer is the same module as the alpha buffer at a width of 39 bits
+(4,211 cells with ``DESIGN_PARAMS="WIDTH 39"``), with the same paths on fewer bits, so it is not laid out on its own.
+The engine's own control, its bank read select and the wires between its sub-units are in none of these layouts.
+
+The alpha buffer holds 32 entries of 131 bits in flops, 4,192 bits, so its synthesis needs a memory limit above the
+flow's default of 4,096 bits. In the alpha buffer and the window bank every write data bit goes from its port through
+a write enable select to 32 flops, so both are repaired for hold to a 0.1 ns margin with a buffer limit of 100 %, as
+the other units with flop inputs.
 
 Layout results
 ~~~~~~~~~~~~~~
