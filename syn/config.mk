@@ -155,6 +155,10 @@ HOLD_SLACK_MARGIN_rsc_map_buffer_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_map_buffer_pnr = 100
 HOLD_SLACK_MARGIN_rsc_map_window_bank_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_map_window_bank_pnr = 100
+# The LLR stage's first detailed routing pass at a density of 0.6 ended with 21,883 violations,
+# most of them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
+PLACE_DENSITY_rsc_map_llr_pnr = 0.4
+GRT_LAYER_ADJUSTMENT_rsc_map_llr_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 export SYNTH_MEMORY_MAX_BITS = $(or $(SYNTH_MEMORY_MAX_BITS_$(DESIGN_NAME)),4096)
 
 ifeq ($(DESIGN_NAME),rsc_job_engine_pnr)
