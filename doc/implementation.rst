@@ -630,6 +630,20 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_axi_mgr_pnr``
+   * - rsc_map_recursion_pnr
+     - 7,395
+     - 0
+     - 88,690
+     - 0.291
+     - 36 %
+     - 1.343
+     - 0.319
+     - 6.458
+     - 0.202
+     - 7,811 of 7,811
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_map_recursion_pnr``
 
 The table is from ``python3 scripts/pnr_table.py`` on the finished runs. The metric manager's detailed routing was
 stopped once during its antenna repair and then run again from its global route with the flow's ``do-5_2_route`` and
@@ -642,14 +656,21 @@ slots, after a hold repair that added 6,632 buffers at a 0.2 ns margin. The reli
 with a core at 25 % utilization, a placement density of 0.4 and the output packer's layer settings. Its two runs at the
 defaults did not finish detailed routing, and the better one had 7,215 violations after its second pass.
 
+The max-log-MAP recursion passes on its first run at the defaults. Its detailed routing started from 8,356 violations,
+most of them Metal2 spacing and shorts, and ended with none after six passes. Its worst setup path at the slow corner
+runs from the ``nu`` port, with its 4.0 ns input budget, through the select of the source states into a metric
+register, where the engine feeds ``nu`` from a register. The LLR stage, the alpha buffer and the window bank have no
+finished layout (see Known issues).
+
 The encoder misses timing in both of its runs. The run in the table, on this tree, repairs hold to 0.3 ns and misses
 setup at the slow corner by 0.219 ns on the path from the ``job_start`` port to the CRC register of the outer code. The
 earlier run, on the tree before the configuration path carried one slot, repaired hold to 0.1 ns, met setup with
 0.086 ns and missed hold at the fast corner by 0.086 ns at an address pin of an interleaver macro (see Known issues).
 
-Thirteen units pass. They are the ingress, the frame synchronizer, the LLR store, the QPP generator, the iteration
+Fourteen units pass. They are the ingress, the frame synchronizer, the LLR store, the QPP generator, the iteration
 controller, the metric manager, the hard decision traceback, the output calculation, the reliability update, the output
-packer, the job engine, the register file (one of its four slots) and the AXI manager. Their worst setup slack is
+packer, the job engine, the register file (one of its four slots), the AXI manager and the max-log-MAP recursion in its
+backward form. Their worst setup slack is
 0.866 ns (output packer, slow corner) and their worst hold slack 0.053 ns (hard decision traceback, fast corner). Where a
 unit's RTL changed after its layout only in comments or by changes proven equivalent with eqy, the layout was not
 repeated. The register file has one logic change since its layout: its receive path configuration takes the enable straight

@@ -203,6 +203,17 @@ Implementation and sign-off
        attempts of the release, and its best worst slack is -0.086 ns. The path was not traced further in the RTL. A fix there
        would shorten it, for example by registering the job start inside the encoder, which moves the ENCODE start by
        one cycle and the specified start timing with it. It was not made.
+   * - The max-log-MAP engine's LLR stage, alpha buffer and window bank have no finished layout, and its forward
+       recursion and output buffer are not laid out on their own.
+     - The engine is laid out by its sub-units (Implementation, section Max-log-MAP engine), and only
+       ``make pnr DESIGN=rsc_map_recursion_pnr`` has finished, which passes. The first run of
+       ``make pnr DESIGN=rsc_map_llr_pnr``, at the default density of 0.6, ended its first detailed routing pass with
+       21,883 violations and was stopped. Its second run, at a density of 0.4 with more of Metal2 and Metal3 left free
+       in global routing (``syn/config.mk``), and the first run of ``make pnr DESIGN=rsc_map_buffer_pnr`` had not
+       finished when this tree was committed. ``make pnr DESIGN=rsc_map_window_bank_pnr`` was not started, because at
+       most two layouts share the machine. The forward recursion and the 39-bit output buffer share their module with
+       a laid-out or queued top, and the engine's control, its bank read select and the wires between its sub-units are
+       timed only before placement (``make synth``).
    * - The reliability update passes only with its third run's settings.
      - Its first two runs of ``make pnr DESIGN=rsc_rtu_pnr``, at 35 % utilization and a placement density of 0.6, did
        not finish detailed routing (7,215 violations after the second pass of the better one). Each bit of

@@ -23,7 +23,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
-This tree is release 1.0. The `VERSION` field of the `ID` register reads 0x10 (major number 1 in bits [15:12], minor number 0 in bits [11:8]). Every unit passes `make pnr` except the encoder, whose two runs miss timing by 0.219 ns of setup or 0.086 ns of hold. The large build's decision memory, laid out on its own because the iteration controller's layout uses the small build's memories, has no finished run. Both are in the known issues.
+This tree is release 1.0. The `VERSION` field of the `ID` register reads 0x10 (major number 1 in bits [15:12], minor number 0 in bits [11:8]). Every unit passes `make pnr` except the encoder, whose two runs miss timing by 0.219 ns of setup or 0.086 ns of hold. The large build's decision memory, laid out on its own because the iteration controller's layout uses the small build's memories, has no finished run. Of the max-log-MAP engine's sub-units only the recursion has a finished layout, which passes. These are in the known issues.
 
 ## Running
 
@@ -68,7 +68,7 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Area, standard cells before buffering and SRAM macros | none set | large build 1,178,242 cells (16.35 mm^2) and 66 macros (3.82 mm^2), small build 367,876 cells (5.30 mm^2) and 22 macros (2.93 mm^2), on earlier trees | `make synth BUILD=large`, `make synth BUILD=small` |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 99.0 % of lines (3,314 of 3,347), 98.3 % of branches (1,827 of 1,859), small 99.1 % of lines (3,317 of 3,347), 98.3 % of branches (1,827 of 1,859), 83 of the 83 cover points then listed hit on each build. Of the 15 points added for max-log-MAP, the 13 of the engine were hit by the `map_*` tests on the small build with coverage, and the two algorithm switch points of the decoder are left to `top_map_alg_switch` | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage`, and for the max-log-MAP points `make test BUILD=small TEST=map_codes,map_bubbles,map_lengths,map_long,map_corner,map_kill,map_reset COVERAGE=1` with `python3 scripts/coverage.py --build small` |
 | CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 27 min 51 s on 8 cores beside unit layouts, about 84 minutes estimated on 2 cores, see known issues, on an earlier tree | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | thirteen units pass, worst setup slack 0.866 ns (output packer) and worst hold slack 0.053 ns (hard decision traceback). The encoder misses setup by 0.219 ns at the slow corner, and by hold in its earlier run, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, then `python3 scripts/pnr_table.py` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | fourteen units pass, worst setup slack 0.866 ns (output packer) and worst hold slack 0.053 ns (hard decision traceback). They include the max-log-MAP recursion (1.343 ns of setup and 0.202 ns of hold slack), whose LLR stage, alpha buffer and window bank have no finished layout. The encoder misses setup by 0.219 ns at the slow corner, and by hold in its earlier run, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues, on an earlier tree | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known, on an earlier tree | `make synth BUILD=small`, then `make gate-reset` |
 
