@@ -659,7 +659,7 @@ defaults did not finish detailed routing, and the better one had 7,215 violation
 The max-log-MAP recursion passes on its first run at the defaults. Its detailed routing started from 8,356 violations,
 most of them Metal2 spacing and shorts, and ended with none after six passes. Its worst setup path at the slow corner
 runs from the ``nu`` port, with its 4.0 ns input budget, through the select of the source states into a metric
-register, where the engine feeds ``nu`` from a register. The LLR stage, the alpha buffer and the window bank have no
+register. In the engine ``nu`` comes from a register. The LLR stage, the alpha buffer and the window bank have no
 finished layout (see Known issues).
 
 The encoder misses timing in both of its runs. The run in the table, on this tree, repairs hold to 0.3 ns and misses
