@@ -201,6 +201,17 @@ Implementation and sign-off
      - The 8 MB check and the ``-O1`` build are in ``scripts/run_tests.py``, which ``make gate-sim`` does not use. Its
        netlist of cell functions was not sized against the check, and the gate-level testbench was not compiled
        again after the top-level tests moved into class methods.
+   * - The max-log-MAP engine's LLR stage, alpha buffer and window bank have no finished layout, and its forward
+       recursion and output buffer are not laid out on their own.
+     - The engine is laid out by its sub-units (Implementation, section Max-log-MAP engine), and only
+       ``make pnr DESIGN=rsc_map_recursion_pnr`` has finished, which passes. The first run of
+       ``make pnr DESIGN=rsc_map_llr_pnr``, at the default density of 0.6, ended its first detailed routing pass with
+       21,883 violations and was stopped. Its second run, at a density of 0.4 with more of Metal2 and Metal3 left free
+       in global routing (``syn/config.mk``), and the first run of ``make pnr DESIGN=rsc_map_buffer_pnr`` had not
+       finished when this tree was committed. ``make pnr DESIGN=rsc_map_window_bank_pnr`` was not started, because at
+       most two layouts share the machine. The forward recursion and the 39-bit output buffer share their module with
+       a laid-out or queued top, and the engine's control, its bank read select and the wires between its sub-units are
+       timed only before placement (``make synth``).
    * - The reliability update passes only with its third run's settings.
      - Its first two runs of ``make pnr DESIGN=rsc_rtu_pnr``, at 35 % utilization and a placement density of 0.6, did
        not finish detailed routing (7,215 violations after the second pass of the better one). Each bit of
