@@ -53,11 +53,12 @@ missing, cut or unreadable report. It lists the cells and area of each unit, the
 path group, the ten worst paths and the worst setup slack into each unit. The worst path into each unit is in
 ``unit_paths.rpt`` next to it.
 
-Both builds met timing with no failing path on an earlier tree, before the RTL changes named in Known issues
-(``make synth BUILD=large`` and ``make synth BUILD=small``).
-The large build has 6.487 ns of worst setup slack and the small build 5.136 ns. In both the closest paths run from the
-LLR store macros into the store's read registers, and the large build's decision memory read has 7.996 ns. The run times
-below were measured on a loaded 8-core machine.
+Both builds meet timing with no failing path. The small build of this tree (``make synth BUILD=small``) has 5.136 ns
+of worst setup slack, 505,845 cells and 22 macros, and the large build (``make synth BUILD=large``) has 6.486 ns, 1,739,648 cells and 66 macros. In both the closest
+paths run from the LLR store macros into the store's read registers. The max-log-MAP engine's recursion loops have
+6.845 ns of slack and its LLR stage 9.541 ns in the small build, and one engine takes 70,060 cells (1.48 mm^2), about
+half the cells of a SOVA engine, so it adds about 560,000 cells to the large build. The run times below were measured
+on a loaded 8-core machine.
 
 .. list-table::
    :header-rows: 1

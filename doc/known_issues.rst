@@ -154,14 +154,14 @@ Implementation and sign-off
        large build meets 64 MHz there with 6.487 ns of setup slack and the small build with 5.136 ns. Wire delay, the
        reset net and hold at both corners are checked only by ``make pnr``, one unit at a time against the port
        budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires.
-   * - ``make synth`` and ``make gate`` were not repeated on this tree.
-     - Their figures are from earlier trees. Since then the register file passes the ``CTRL`` receive enable straight
-       to the receive path, in place of a registered copy one cycle later, ``IRQ_STATUS.CPL`` is set from the
-       handshake of the completion write's response, and the encoder starts its outer code a clock after the job from
-       a registered start and CRC length and gives its inner code registered permutation fields. The ``IRQ_STATUS``
-       change adds a path from the ``m_axi_b*`` input ports through the AXI manager and the job engine into the
-       interrupt status register, which is not timed, and the layouts of those three units are from before it. The
-       other RTL changes are comments and changes proven equivalent with eqy.
+   * - The AXI manager, the job engine and the register file were not laid out again after their RTL changed.
+     - ``IRQ_STATUS.CPL`` is now set from the handshake of the completion write's response, which adds a few gates in
+       each of the three units on a path from the ``m_axi_b*`` input ports to the interrupt status register, and the
+       register file stores the two-bit ``ALGORITHM`` field and compares the frame-shaping fields of a commit. Their
+       last passing layouts (Implementation, section Layout) are from before these changes. ``make synth`` of this
+       tree times the new paths before placement without failing paths, and
+       ``make pnr DESIGN=rsc_axi_mgr_pnr``, ``rsc_job_engine_pnr`` and ``rsc_regfile_pnr`` were not run on it,
+       because the machine's two layout slots held the encoder, the decision memory and the max-log-MAP sub-units.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,

@@ -24,7 +24,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
 
-This tree is release 1.0. The `VERSION` field of the `ID` register reads 0x10 (major number 1 in bits [15:12], minor number 0 in bits [11:8]). Every unit passes `make pnr`, and so does the large build's decision memory, which is laid out on its own because the iteration controller's layout uses the small build's memories.
+This tree carries release 1.0 with the max-log-MAP mode added. The `VERSION` field of the `ID` register reads 0x10 (major number 1 in bits [15:12], minor number 0 in bits [11:8]). Two release checks are not met on it: the AXI manager, the job engine and the register file changed after their passing layouts and were not laid out again, and the max-log-MAP engine has one finished sub-unit layout of four. Release 1.1, which will carry the max-log-MAP mode, waits for those layouts. Both are in the known issues.
 
 ## Running
 
@@ -69,10 +69,10 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | at most the damaged frame lost and relock at the next marker in 99 % of trials, at the Eb/N0 of the model's BER of 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Bounded recovery, cycles from an abort, AXI error response or parity error to the completion write and the next descriptor fetch | completion written and ready again within 256 cycles | at most 176 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests on an earlier tree that counted parity cases from the flip, at most 77 cycles (large build) and 85 cycles (small build) from the failing read in `top_parity` with seeds 1 to 10 | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity`, `make test BUILD=large TEST=top_parity SEED=n` and `BUILD=small`, n = 1 to 10 |
 | Formal properties (interleaver banks, normalization, completion progress) | all proved | 426 of 426 proved, unbounded | `make formal` |
-| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 35 faults, 20 in control logic and 15 in other logic. m001 to m032 in the last full run: 26 killed (m021, also killed there, has left the table), 1 proved equivalent with eqy, 2 waived with a reason. m033 to m038 (max-log-MAP engine): 6 killed | `make mutants`, and `python3 dv/mutants/run_mutants.py --ids m033,m034,m035,m036,m037,m038` for the last six |
-| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | large build 6.487 ns, small build 5.136 ns, no failing path in either, on earlier trees | `make synth BUILD=large`, `make synth BUILD=small` |
-| Area, standard cells before buffering and SRAM macros | none set | large build 1,178,242 cells (16.35 mm^2) and 66 macros (3.82 mm^2), small build 367,876 cells (5.30 mm^2) and 22 macros (2.93 mm^2), on earlier trees | `make synth BUILD=large`, `make synth BUILD=small` |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 99.0 % of lines (3,314 of 3,347), 98.3 % of branches (1,827 of 1,859), small 99.1 % of lines (3,317 of 3,347), 98.3 % of branches (1,827 of 1,859), 83 of the 83 cover points then listed hit on each build. Of the 15 points added for max-log-MAP, the 13 of the engine were hit by the `map_*` tests on the small build with coverage, and the two algorithm switch points of the decoder are left to `top_map_alg_switch` | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage`, and for the max-log-MAP points `make test BUILD=small TEST=map_codes,map_bubbles,map_lengths,map_long,map_corner,map_kill,map_reset COVERAGE=1` with `python3 scripts/coverage.py --build small` |
+| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 35 faults, 20 in control logic and 15 in other logic: 32 killed, 1 proved equivalent with eqy, 2 waived with a reason | `make mutants` (run by `bash .ci/run`) |
+| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.136 ns, large build 6.486 ns, no failing path in either; the max-log-MAP recursions 6.845 ns and its LLR stage 9.541 ns in the small build | `make synth BUILD=small`, `make synth BUILD=large` |
+| Area, standard cells before buffering and SRAM macros | none set | small build 505,845 cells (8.26 mm^2) and 22 macros (2.93 mm^2), large build 1,739,648 cells (28.16 mm^2) and 66 macros (3.82 mm^2); one max-log-MAP engine 70,060 cells (1.48 mm^2) beside one SOVA engine of 129,403 cells (1.74 mm^2) | same runs |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 99.0 % of lines (3,607 of 3,645), 98.2 % of branches (2,010 of 2,046), small 99.0 % of lines (3,610 of 3,645), 98.2 % of branches (2,010 of 2,046), 98 of the 98 listed cover points hit on each build, the max-log-MAP points included; `top_reg_reset` gave no coverage data in that run (see the CI row) | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 28 min 16 s on 8 cores at a mean load average of 37 beside other builds and two layouts, about 39 minutes estimated on 2 cores, see known issues, on an earlier tree | `bash .ci/run`, which runs `make ci` |
 | Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | sixteen layouts pass (the fourteen units, the large build's decision memory and the max-log-MAP recursion, 1.343 ns of setup and 0.202 ns of hold slack, whose LLR stage, alpha buffer and window bank have no finished layout), worst setup slack 0.866 ns (output packer) and worst hold slack 0.010 ns (encoder, fast corner, see known issues). The encoder has 1.291 ns of setup slack and the decision memory 4.473 ns | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, and `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"`, then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues, on an earlier tree | `make synth BUILD=small`, then `make gate-sim` |
