@@ -209,8 +209,9 @@ Implementation and sign-off
        ``make pnr DESIGN=rsc_map_recursion_pnr`` has finished, which passes. The first run of
        ``make pnr DESIGN=rsc_map_llr_pnr``, at the default density of 0.6, ended its first detailed routing pass with
        21,883 violations and was stopped. Its second run, at a density of 0.4 with more of Metal2 and Metal3 left free
-       in global routing (``syn/config.mk``), and the first run of ``make pnr DESIGN=rsc_map_buffer_pnr`` had not
-       finished when this tree was committed. ``make pnr DESIGN=rsc_map_window_bank_pnr`` was not started, because at
+       in global routing (``syn/config.mk``), ended that pass with 15,631, and the first run of
+       ``make pnr DESIGN=rsc_map_buffer_pnr`` with 10,401. Both were still in detailed routing when this tree was
+       committed. ``make pnr DESIGN=rsc_map_window_bank_pnr`` was not started, because at
        most two layouts share the machine. The forward recursion and the 39-bit output buffer share their module with
        a laid-out or queued top, and the engine's control, its bank read select and the wires between its sub-units are
        timed only before placement (``make synth``).
