@@ -404,7 +404,8 @@ The engine's own control, its bank read select and the wires between its sub-uni
 The alpha buffer holds 32 entries of 131 bits in flops, 4,192 bits, so its synthesis needs a memory limit above the
 flow's default of 4,096 bits. In the alpha buffer and the window bank every write data bit goes from its port through
 a write enable select to 32 flops, so both are repaired for hold to a 0.1 ns margin with a buffer limit of 100 %, as
-the other units with flop inputs.
+the other units with flop inputs. The LLR stage's first detailed routing pass at a placement density of 0.6 ended with 21,883
+violations, most of them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
 
 Layout results
 ~~~~~~~~~~~~~~
