@@ -782,6 +782,16 @@ CI time
 ``bash .ci/run`` runs ``make ci``, which starts lint, test on both builds with coverage, elab, formal and mutants side
 by side, and then coverage. The target is half an hour.
 
+The run of the tree with the max-log-MAP tests took 50 min 58 s on 8 cores with 122 minutes of user and 9 minutes of
+system CPU time, while both builds' synthesis, the gate-level compile, two layouts and the reference model's curves
+shared the machine. Lint, elab, formal (every proof) and mutants (32 killed, 1 proved equivalent, 2 waived) passed.
+The tests passed 174 of the large build and 167 of the small build, each with one known failure, and failed
+``top_reg_reset`` on both builds, because the test still expected the one-bit ``RULE`` field in ``SLOT_OPTIONS``. The
+test was then changed to the two-bit ``ALGORITHM`` field of the Interface specification and passes on both builds, and
+the full run was not repeated. The coverage step failed only because that test left no coverage data, and it gave
+99.0 % of lines and 98.2 % of branches on both builds with every cover point hit. From its CPU time the run is
+estimated at about 66 minutes on 2 cores, and this was not measured.
+
 The run of the tree that moved the tests into class methods took 28 min 16 s on 8 cores with 70 minutes of user and 7 minutes of system CPU time, and it
 passed. Other engineers' builds and two layouts shared the machine, and its one-minute load average was 9 to 57 (mean
 37) over the run. It passed 139 tests of the large build and 132 of the small build, each with one known failure, and

@@ -162,6 +162,11 @@ Implementation and sign-off
        tree times the new paths before placement without failing paths, and
        ``make pnr DESIGN=rsc_axi_mgr_pnr``, ``rsc_job_engine_pnr`` and ``rsc_regfile_pnr`` were not run on it,
        because the machine's two layout slots held the encoder, the decision memory and the max-log-MAP sub-units.
+   * - The gate-level figures are from an earlier tree.
+     - ``make gate-sim`` and ``make gate-reset`` were started on the small build's netlist of this tree
+       (``make synth BUILD=small``), and the Verilator compile of the netlist had not finished after 40 minutes on the
+       loaded machine when the tree was committed. The README's gate-level rows are from the tree before the
+       max-log-MAP engine.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
@@ -181,10 +186,10 @@ Implementation and sign-off
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
    * - CI's time on a 2-core machine is estimated, not measured, and is past the half hour.
-     - ``bash .ci/run`` of this tree took 28 min 16 s on 8 cores at a mean load average of 37, with 77 minutes of CPU
-       time, so it is estimated at about 39 minutes on 2 cores (Implementation, section CI time). An earlier run
-       beside unit layouts took 27 min 51 s with 167 minutes of CPU time, when the top-level testbench still compiled
-       one file of 40 MB at ``-O0``.
+     - ``bash .ci/run`` of the tree with the max-log-MAP tests took 50 min 58 s on 8 cores beside synthesis, layouts
+       and the model's curves, with 131 minutes of CPU time, so it is estimated at about 66 minutes on 2 cores
+       (Implementation, section CI time). The run before the max-log-MAP tests took 28 min 16 s with 77 minutes of CPU
+       time. The max-log-MAP unit and top-level tests added most of the difference.
    * - The mutants can fail CI on a loaded machine by their time limit alone.
      - ``run_mutants.py`` stops a mutant after 30 minutes, its testbench compile included, and runs four at a time at a
        lower priority beside the test compiles. In the run of the tree before its last testbench change (load average

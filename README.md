@@ -73,7 +73,7 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.136 ns, large build 6.486 ns, no failing path in either; the max-log-MAP recursions 6.845 ns and its LLR stage 9.541 ns in the small build | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 505,845 cells (8.26 mm^2) and 22 macros (2.93 mm^2), large build 1,739,648 cells (28.16 mm^2) and 66 macros (3.82 mm^2); one max-log-MAP engine 70,060 cells (1.48 mm^2) beside one SOVA engine of 129,403 cells (1.74 mm^2) | same runs |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 99.0 % of lines (3,607 of 3,645), 98.2 % of branches (2,010 of 2,046), small 99.0 % of lines (3,610 of 3,645), 98.2 % of branches (2,010 of 2,046), 98 of the 98 listed cover points hit on each build, the max-log-MAP points included; `top_reg_reset` gave no coverage data in that run (see the CI row) | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
-| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 28 min 16 s on 8 cores at a mean load average of 37 beside other builds and two layouts, about 39 minutes estimated on 2 cores, see known issues, on an earlier tree | `bash .ci/run`, which runs `make ci` |
+| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 50 min 58 s on 8 cores beside both builds' synthesis, two layouts and the model's curves (131 minutes of CPU time, about 66 minutes estimated on 2 cores), missed; every step passed but `top_reg_reset` on both builds and the coverage step that needs its data, and that test was corrected to the two-bit `ALGORITHM` field and passes on both builds, see Implementation, section CI time | `bash .ci/run`, which runs `make ci` |
 | Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | sixteen layouts pass (the fourteen units, the large build's decision memory and the max-log-MAP recursion, 1.343 ns of setup and 0.202 ns of hold slack, whose LLR stage, alpha buffer and window bank have no finished layout), worst setup slack 0.866 ns (output packer) and worst hold slack 0.010 ns (encoder, fast corner, see known issues). The encoder has 1.291 ns of setup slack and the decision memory 4.473 ns | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, and `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"`, then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues, on an earlier tree | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known, on an earlier tree | `make synth BUILD=small`, then `make gate-reset` |
