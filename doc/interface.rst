@@ -169,9 +169,10 @@ Control and status
 =======  ==============  ======  ======  =======  =================  ==========================================
 Address  Register        Access  Reset   Bits     Field              Description
 =======  ==============  ======  ======  =======  =================  ==========================================
-0x000    ``ID``          RO      ``S``   [7:0]    ``ENGINES``        ``S``, 8 or 2
-0x000    ``ID``          RO      0x0     [11:8]   ``MINOR``          minor release number, 0 for release 1.0
-0x000    ``ID``          RO      0x1     [15:12]  ``MAJOR``          major release number, 1 for release 1.0
+0x000    ``ID``          RO      ``S``   [3:0]    ``ENGINES``        ``S``, 8 or 2
+0x000    ``ID``          RO      build   [7:4]    ``STEPS``          trellis steps per engine and clock
+0x000    ``ID``          RO      0x1     [11:8]   ``MINOR``          minor release number, 1 for release 1.1
+0x000    ``ID``          RO      0x1     [15:12]  ``MAJOR``          major release number, 1 for release 1.1
 0x000    ``ID``          RO      0x5CCC  [31:16]  ``IDENT``          0x5CCC
 0x004    ``CTRL``        RW      0       [0]      ``ENABLE``         fetch and run jobs
 0x004    ``CTRL``        RW      0       [1]      ``RX_ENABLE``      accept soft symbols
@@ -188,8 +189,9 @@ Address  Register        Access  Reset   Bits     Field              Description
 0x018    ``HALT_CLEAR``  WO      none    [0]      ``CLEAR``          1 releases the halt
 =======  ==============  ======  ======  =======  =================  ==========================================
 
-Bits [15:8] together form the ``VERSION`` field, which reads 0x10 for release 1.0. ``ID`` reads 0x5CCC1008 on the
-large build and 0x5CCC1002 on the small build.
+Bits [15:8] together form the ``VERSION`` field, which reads 0x11 for release 1.1. ``STEPS`` is 1 in the small build
+and in the large build of release 1.1, so ``ID`` reads 0x5CCC1118 on the large build and 0x5CCC1112 on the small build.
+A large build with two-step engines reads 0x5CCC1128.
 
 Clearing ``CTRL.ENABLE`` stops further descriptor fetches. A job already in flight runs to its completion. Clearing
 ``CTRL.RX_ENABLE`` drops the stream ready signals at the next cycle. The synchronizer keeps its state and its captured

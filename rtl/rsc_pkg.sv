@@ -5,6 +5,7 @@ package rsc_pkg;
   // Build sizes
   localparam int unsigned S_LARGE = 8;
   localparam int unsigned S_SMALL = 2;
+  localparam int unsigned STEPS_MAX = 2;
 
   // Code family limits
   localparam int unsigned K_MAX = 8192;
@@ -415,8 +416,10 @@ package rsc_pkg;
   // Identification
   localparam logic [15:0] ID_IDENT = 16'h5CCC;
   localparam logic [3:0] ID_MAJOR = 4'd1;
-  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [3:0] ID_MINOR = 4'd1;
   localparam logic [7:0] ID_VERSION = {ID_MAJOR, ID_MINOR};
+  localparam int unsigned ID_STEPS_W = 4;
+  localparam int unsigned ID_ENGINES_W = 4;
 
   // Control and status
   localparam reg_addr_t REG_ID = 12'h000;

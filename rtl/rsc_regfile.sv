@@ -4,6 +4,7 @@ module rsc_regfile
   import rsc_pkg::*;
 #(
     parameter int unsigned S     = 8,
+    parameter int unsigned STEPS = 1,
     parameter int unsigned SLOTS = NUM_SLOTS
 ) (
     input logic clk,
@@ -280,7 +281,7 @@ module rsc_regfile
     row_sel = (sel == SEL_EDGE_INNER) ? inner_rows[sel_row] : outer_rows[sel_row];
     read_value = '0;
     case (sel)
-      SEL_ID: read_value = {ID_IDENT, ID_VERSION, 8'(S)};
+      SEL_ID: read_value = {ID_IDENT, ID_VERSION, ID_STEPS_W'(STEPS), ID_ENGINES_W'(S)};
       SEL_CTRL: begin
         read_value[CTRL_ENABLE] = ctrl_enable;
         read_value[CTRL_RX_ENABLE] = ctrl_rx_enable;

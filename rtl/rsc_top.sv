@@ -3,7 +3,8 @@
 module rsc_top
   import rsc_pkg::*;
 #(
-    parameter int unsigned S = 8
+    parameter int unsigned S = 8,
+    parameter int unsigned STEPS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -92,7 +93,8 @@ module rsc_top
 
   // Registers
   rsc_regfile #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_regfile (
       .clk        (clk),
       .rst_n      (rst_n),

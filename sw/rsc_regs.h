@@ -93,7 +93,9 @@
 
 /* ID */
 #define RSC_ID_ENGINES_SHIFT    0
-#define RSC_ID_ENGINES_MASK     0xFFu
+#define RSC_ID_ENGINES_MASK     0xFu
+#define RSC_ID_STEPS_SHIFT      4
+#define RSC_ID_STEPS_MASK       0xFu
 #define RSC_ID_VERSION_SHIFT    8
 #define RSC_ID_VERSION_MASK     0xFFu
 #define RSC_ID_MINOR_SHIFT      8
@@ -104,8 +106,8 @@
 #define RSC_ID_IDENT_MASK       0xFFFFu
 #define RSC_ID_IDENT            0x5CCCu
 #define RSC_ID_MAJOR            1u
-#define RSC_ID_MINOR            0u
-#define RSC_ID_VERSION          0x10u
+#define RSC_ID_MINOR            1u
+#define RSC_ID_VERSION          0x11u
 
 /* CTRL */
 #define RSC_CTRL_ENABLE         (1u << 0)

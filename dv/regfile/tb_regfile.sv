@@ -66,7 +66,8 @@ module tb_regfile #(
   rsc_job_ctl_if job_if ();
 
   rsc_regfile #(
-      .S(S)
+      .S    (S),
+      .STEPS(1)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -188,7 +189,7 @@ module tb_regfile #(
 
   function automatic void build_map();
     regs.delete();
-    add_reg(REG_ID, ACC_RO, 32'h5CCC_1000 | 32'(S), 32'h0);
+    add_reg(REG_ID, ACC_RO, 32'h5CCC_1110 | 32'(S), 32'h0);
     add_reg(REG_CTRL, ACC_RW, 32'h0, 32'h3);
     add_reg(REG_STATUS, ACC_RO, 32'h0, 32'h0);
     add_reg(REG_IRQ_STATUS, ACC_W1C, 32'h0, 32'h1F);

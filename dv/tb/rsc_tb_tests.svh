@@ -78,7 +78,7 @@ task automatic test_reg_reset();
   bit slverr;
 
   note("reset values");
-  reg_expect(REG_ID, ID_RELEASE | 32'(S), '1, "ID");
+  reg_expect(REG_ID, ID_RELEASE | 32'(STEPS << 4) | 32'(S), '1, "ID");
   reg_expect(REG_CTRL, 0, '1, "CTRL");
   reg_expect(REG_STATUS, 0, '1, "STATUS");
   reg_expect(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS");
@@ -242,7 +242,7 @@ task automatic test_reg_reset();
       REG_ERR_COUNT
   };
   foreach (ro_regs[i]) apb.expect_slverr(1'b1, ro_regs[i], 32'hffff_ffff);
-  reg_expect(REG_ID, ID_RELEASE | 32'(S), '1, "ID after write");
+  reg_expect(REG_ID, ID_RELEASE | 32'(STEPS << 4) | 32'(S), '1, "ID after write");
   reg_expect(REG_SQ_HEAD, 0, '1, "SQ_HEAD after write");
   reg_expect(REG_CQ_TAIL, 0, '1, "CQ_TAIL after write");
 
@@ -801,7 +801,7 @@ task automatic test_reset_first_cycle();
   logic [31:0] data;
   bit slverr;
   logic [11:0] address[3] = '{REG_ID, REG_SYNC_THRESH, REG_IRQ_ENABLE};
-  logic [31:0] expected[3] = '{ID_RELEASE | 32'(S), 32'h00C0_0140, 32'h0};
+  logic [31:0] expected[3] = '{ID_RELEASE | 32'(STEPS << 4) | 32'(S), 32'h00C0_0140, 32'h0};
 
   src_a.hold_in_reset = 1'b1;
   src_b.hold_in_reset = 1'b1;

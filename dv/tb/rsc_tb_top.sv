@@ -1,7 +1,8 @@
 // roller-sccc top-level testbench
 
 module rsc_tb_top #(
-    parameter int unsigned S = 8
+    parameter int unsigned S = 8,
+    parameter int unsigned STEPS = 1
 );
 
   import rsc_pkg::*;
@@ -86,7 +87,8 @@ module rsc_tb_top #(
 
   // Design
   rsc_top #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
