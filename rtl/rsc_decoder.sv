@@ -499,14 +499,14 @@ module rsc_decoder
     assign res_tag[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_tag : siso[ENGINE_SOVA].out_tag;
     assign res_hard_m[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_hard_m :
         siso[ENGINE_SOVA].out_hard_m;
-    assign res_hard_c0[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_hard_c[0] :
-        siso[ENGINE_SOVA].out_hard_c[0];
+    assign res_hard_c0[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_hard_c[0][0] :
+        siso[ENGINE_SOVA].out_hard_c[0][0];
     assign res_ext_a[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_ext_a :
         siso[ENGINE_SOVA].out_ext_a;
     assign res_ext_b[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_ext_b :
         siso[ENGINE_SOVA].out_ext_b;
 
-    assign unused_hard_c1 = ^{siso[ENGINE_SOVA].out_hard_c[1], siso[ENGINE_MAP].out_hard_c[1]};
+    assign unused_hard_c1 = ^{siso[ENGINE_SOVA].out_hard_c[0][1], siso[ENGINE_MAP].out_hard_c[0][1]};
     assign unused_sova_busy = siso[ENGINE_SOVA].busy;
 
     rsc_out_gearbox #(

@@ -2,7 +2,9 @@
 
 interface rsc_siso_if
   import rsc_pkg::*;
-();
+#(
+    parameter int unsigned STEPS = 1
+);
 
   // Half-iteration configuration, stable while a half runs
   siso_mode_e mode;
@@ -10,28 +12,29 @@ interface rsc_siso_if
   logic [SCALE_W-1:0] scale;
   trellis_t trellis;
 
-  // Step input, one step per clock, no backpressure
-  logic in_valid;
-  logic in_first;
-  logic in_known_start;
-  logic in_last;
+  // Step input, up to STEPS steps per clock, no backpressure. Step 0 of a clock precedes step 1,
+  // and either can come alone. A flush clock carries no step.
+  logic [STEPS-1:0] in_valid;
+  logic [STEPS-1:0] in_first;
+  logic [STEPS-1:0] in_known_start;
+  logic [STEPS-1:0] in_last;
   logic in_flush;
-  logic in_end;
-  llr_t in_llr_a;
-  llr_t in_llr_b;
-  logic [SISO_TAG_W-1:0] in_tag;
+  logic [STEPS-1:0] in_end;
+  llr_t [STEPS-1:0] in_llr_a;
+  llr_t [STEPS-1:0] in_llr_b;
+  logic [STEPS-1:0][SISO_TAG_W-1:0] in_tag;
 
   // Stream abandon, and steps still to deliver without further input
   logic kill;
   logic busy;
 
-  // Decided step output, in step order
-  logic out_valid;
-  logic [SISO_TAG_W-1:0] out_tag;
-  logic out_hard_m;
-  logic [1:0] out_hard_c;
-  llr_t out_ext_a;
-  llr_t out_ext_b;
+  // Decided step output, in step order, result 0 of a clock before result 1
+  logic [STEPS-1:0] out_valid;
+  logic [STEPS-1:0][SISO_TAG_W-1:0] out_tag;
+  logic [STEPS-1:0] out_hard_m;
+  logic [STEPS-1:0][1:0] out_hard_c;
+  llr_t [STEPS-1:0] out_ext_a;
+  llr_t [STEPS-1:0] out_ext_b;
 
   modport ctrl(
       output mode,

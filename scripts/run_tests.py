@@ -14,6 +14,8 @@ import threading
 import time
 
 BUILD_SIZES = {"large": 8, "small": 2}
+# Trellis steps per engine and clock of each build
+BUILD_STEPS = {"large": 1, "small": 1}
 # Time limit of one testbench compile, Verilator and C++ together
 COMPILE_SECONDS = 1800
 # A generated C++ file above this size fails the compile. GCC takes minutes on such a file even at -O1, and it
@@ -25,7 +27,7 @@ BAD_WORDS = ("FAIL", "%Error", "%Fatal")
 
 
 class Test:
-    def __init__(self, name, top, filelist, builds, max_seconds, gen_cmd, plusargs, origin):
+    def __init__(self, name, top, filelist, builds, max_seconds, gen_cmd, plusargs, origin, params=()):
         self.name = name
         self.top = top
         self.filelist = filelist
@@ -33,6 +35,7 @@ class Test:
         self.max_seconds = max_seconds
         self.gen_cmd = gen_cmd
         self.plusargs = plusargs
+        self.params = params
         self.origin = origin
 
 
@@ -60,8 +63,11 @@ def read_registry():
                 if name in tests:
                     errors.append(f"{origin}: test {name} already registered at {tests[name].origin}")
                     continue
+                # A -G token sets a testbench parameter at compile time instead of a plusarg
+                params = tuple(field for field in fields[6:] if field.startswith("-G"))
+                plusargs = [field for field in fields[6:] if not field.startswith("-G")]
                 tests[name] = Test(name, top, filelist, builds.split(","), max_seconds, gen_cmd,
-                                   fields[6:], origin)
+                                   plusargs, origin, params)
     return tests, errors
 
 
@@ -114,7 +120,7 @@ class CompileCache:
         self.entries = {}
 
     def get(self, test, sources):
-        key = (test.top, test.filelist)
+        key = (test.top, test.filelist, test.params)
         with self.lock:
             entry = self.entries.get(key)
             owner = entry is None
@@ -131,16 +137,19 @@ class CompileCache:
     def compile(self, test, sources):
         """Return (kind, reason, binary, log)."""
         name = test.top + "-" + test.filelist.replace("/", "_").replace(".f", "")
+        name += "".join("-" + param[2:].replace("=", "") for param in test.params)
         folder = os.path.join(self.root, name)
         log = os.path.join(folder, "compile.log")
         os.makedirs(folder, exist_ok=True)
-        self.say(f"compiling {test.top} from {test.filelist} with S={BUILD_SIZES[self.build]}")
+        # A test's own parameters come after the build's, and Verilator takes the last of each
+        params = [f"-GS={BUILD_SIZES[self.build]}", f"-GSTEPS={BUILD_STEPS[self.build]}"] + list(test.params)
+        self.say(f"compiling {test.top} from {test.filelist} with {' '.join(params)}")
         start = time.monotonic()
         # Verilate without build jobs, which would merge the generated files into a few
         # and hide a huge one from the size check below
         command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
                    "--verilate-jobs", str(self.jobs), "-Mdir", folder, "--top-module", test.top,
-                   f"-GS={BUILD_SIZES[self.build]}",
+                   *params,
                    "--output-split", "5000", "--output-split-cfuncs", "500",
                    # Start every register and memory from random values, drawn at run time
                    "--x-assign", "unique", "--x-initial", "unique",

@@ -1,7 +1,8 @@
 // Control-path testbench
 
 module rsc_ctrl_tb #(
-    parameter int unsigned S = 8
+    parameter int unsigned S = 8,
+    parameter int unsigned STEPS = 1
 );
   import rsc_pkg::*;
   import rsc_tb_util_pkg::selected;

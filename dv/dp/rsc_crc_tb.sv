@@ -5,6 +5,7 @@ module rsc_crc_tb;
   import rsc_tb_util_pkg::*;
 
   parameter int unsigned S = 8;
+  parameter int unsigned STEPS = 1;
 
   localparam int unsigned BITS_W = $clog2(DEC_WORD_W + 1);
 

@@ -4,6 +4,7 @@ module rsc_dp_tb;
   import rsc_pkg::*;
 
   parameter int unsigned S = 8;
+  parameter int unsigned STEPS = 1;
 
   localparam int unsigned MAX_N = N_MAX;
   localparam int unsigned MEM_LATENCY = 40;

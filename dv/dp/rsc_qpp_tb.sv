@@ -5,6 +5,7 @@ module rsc_qpp_tb;
   import rsc_tb_util_pkg::*;
 
   parameter int unsigned S = 8;
+  parameter int unsigned STEPS = 1;
 
   localparam int unsigned LANE_W = (S > 1) ? $clog2(S) : 1;
 

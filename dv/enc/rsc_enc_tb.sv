@@ -5,6 +5,7 @@ module rsc_enc_tb;
   import rsc_tb_util_pkg::*;
 
   parameter int unsigned S = 8;
+  parameter int unsigned STEPS = 1;
 
   localparam int unsigned CFG_VALUES = 18 + CRC_COLS;
   localparam int unsigned RECOVERY_LIMIT = 256;

@@ -4,7 +4,8 @@ module rsc_map_tb
   import rsc_pkg::*;
   import rsc_tb_util_pkg::*;
 #(
-    parameter int unsigned S = S_LARGE
+    parameter int unsigned S = S_LARGE,
+    parameter int unsigned STEPS = 1
 );
 
   localparam longint unsigned WATCHDOG_CLOCKS = 20_000_000;
@@ -145,8 +146,8 @@ module rsc_map_tb
             ));
     end
     got_tag = int'(siso.out_tag);
-    if (got_tag != want.tag || int'(siso.out_hard_m) != want.hm || int'(siso.out_hard_c[1]) != want.hc1 ||
-        int'(siso.out_hard_c[0]) != want.hc0 || int'(siso.out_ext_a) != want.ext_a ||
+    if (got_tag != want.tag || int'(siso.out_hard_m) != want.hm || int'(siso.out_hard_c[0][1]) != want.hc1 ||
+        int'(siso.out_hard_c[0][0]) != want.hc0 || int'(siso.out_ext_a) != want.ext_a ||
         int'(siso.out_ext_b) != want.ext_b) begin
       error($sformatf(
             "stream %0d step %0d: tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d, model tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d",
@@ -154,8 +155,8 @@ module rsc_map_tb
             step,
             got_tag,
             siso.out_hard_m,
-            siso.out_hard_c[1],
-            siso.out_hard_c[0],
+            siso.out_hard_c[0][1],
+            siso.out_hard_c[0][0],
             siso.out_ext_a,
             siso.out_ext_b,
             want.tag,

@@ -1,7 +1,8 @@
 // RAM wrapper testbench
 
 module rsc_ram_tb #(
-    parameter int unsigned S = 8
+    parameter int unsigned S = 8,
+    parameter int unsigned STEPS = 1
 );
 
   localparam int unsigned NUM_ENVS = 7;

@@ -1,7 +1,8 @@
 // Register file unit testbench
 
 module tb_regfile #(
-    parameter int unsigned S = 8
+    parameter int unsigned S = 8,
+    parameter int unsigned STEPS = 1
 );
 
   import rsc_pkg::*;

@@ -3,7 +3,8 @@
 module rsc_rx_tb
   import rsc_pkg::*;
 #(
-    parameter int unsigned S = S_SMALL
+    parameter int unsigned S = S_SMALL,
+    parameter int unsigned STEPS = 1
 );
 
   localparam int unsigned CLOCK_HALF = 5;

@@ -3,7 +3,8 @@
 module rsc_siso_tb
   import rsc_pkg::*;
 #(
-    parameter int unsigned S = S_LARGE
+    parameter int unsigned S = S_LARGE,
+    parameter int unsigned STEPS = 1
 );
 
   localparam int unsigned WATCHDOG_CLOCKS = 4_000_000;
@@ -92,8 +93,8 @@ module rsc_siso_tb
       result_t got;
       got.step = int'(siso.out_tag);
       got.hm = int'(siso.out_hard_m);
-      got.hc1 = int'(siso.out_hard_c[1]);
-      got.hc0 = int'(siso.out_hard_c[0]);
+      got.hc1 = int'(siso.out_hard_c[0][1]);
+      got.hc0 = int'(siso.out_hard_c[0][0]);
       got.ext_a = int'(siso.out_ext_a);
       got.ext_b = int'(siso.out_ext_b);
       received++;
