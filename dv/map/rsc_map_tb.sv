@@ -147,8 +147,8 @@ module rsc_map_tb
     end
     got_tag = int'(siso.out_tag);
     if (got_tag != want.tag || int'(siso.out_hard_m) != want.hm || int'(siso.out_hard_c[0][1]) != want.hc1 ||
-        int'(siso.out_hard_c[0][0]) != want.hc0 || int'(siso.out_ext_a) != want.ext_a ||
-        int'(siso.out_ext_b) != want.ext_b) begin
+        int'(siso.out_hard_c[0][0]) != want.hc0 || int'(siso.out_ext_a[0]) != want.ext_a ||
+        int'(siso.out_ext_b[0]) != want.ext_b) begin
       error($sformatf(
             "stream %0d step %0d: tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d, model tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d",
             want.stream,
@@ -157,8 +157,8 @@ module rsc_map_tb
             siso.out_hard_m,
             siso.out_hard_c[0][1],
             siso.out_hard_c[0][0],
-            siso.out_ext_a,
-            siso.out_ext_b,
+            siso.out_ext_a[0],
+            siso.out_ext_b[0],
             want.tag,
             want.hm,
             want.hc1,

@@ -95,8 +95,8 @@ module rsc_siso_tb
       got.hm = int'(siso.out_hard_m);
       got.hc1 = int'(siso.out_hard_c[0][1]);
       got.hc0 = int'(siso.out_hard_c[0][0]);
-      got.ext_a = int'(siso.out_ext_a);
-      got.ext_b = int'(siso.out_ext_b);
+      got.ext_a = int'(siso.out_ext_a[0]);
+      got.ext_b = int'(siso.out_ext_b[0]);
       received++;
       if (expected.size() == 0) begin
         mismatches++;
