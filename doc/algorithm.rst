@@ -396,6 +396,68 @@ metrics of a known state are 0 and ``10^5``, the minimum over an empty set is ``
 ``(llr - A) * scale / 16`` without rounding or clipping. Flags, windows and acquisitions are those of the fixed-point
 engine.
 
+Two steps a clock
+-----------------
+
+The engines of a build with ``STEPS`` = 2 (field ``ID.STEPS``) take up to two trellis steps per clock. Their results are
+those of the one-step definition above, value for value. Every metric, decision, difference, reliability, LLR and
+extrinsic equals what two one-step steps give, so the model has no two-step mode and its vectors serve both builds.
+
+Steps of a clock
+~~~~~~~~~~~~~~~~
+
+A clock carries a first step, a second step or both, each with its own valid. Two steps of one clock are consecutive
+steps of one stream, and the first precedes the second. A clock with a single step applies the one-step definition to
+it. Single steps come where a lane's stream starts or ends on the second step of the clock grid that all lanes share
+(at K = 64 on the large build W = 17, so lane 0 starts at ``j = 0`` and lane 1 at ``j = -17``), in a stream of odd
+length, at a bank crossing of the outer reader and at a bubble of an outer gearbox. A flush clock of the SOVA engine
+delivers up to two of the ``T - 1`` flush steps of section End of a trellis.
+
+Add, compare, select over two steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let ``pm`` be the metrics before the pair and ``mu`` their minimum. The state ``q`` after the pair has the two middle
+states ``r_i = p_i(q)``, and each middle state has the predecessors ``p_j(r_i)``. With ``g`` the first step's branch
+costs and ``g'`` the second step's, the four candidates of ``q`` are::
+
+    c(i, j)  = min(pm[p_j(r_i)] + g_j(r_i), 255)                 first-step candidate of r_i
+    x(i, j)  = min(c(i, j) - mu + g'_i(q), 255)                 two-step candidate of q
+
+The clip at 255 and the subtraction of ``mu`` are monotone, so the smallest ``x(i, j)`` over ``j`` is the one-step
+candidate ``cand_i`` of ``q`` at the second step, and the metric, decision and difference of ``q`` follow from
+``cand_0`` and ``cand_1`` as in section Add, compare, select. The first step's minimum ``mu`` is subtracted before the
+second step's clip, as the one-step definition does. A common offset is not enough: from a known start with ``nu`` =
+4, a best path of 10 after the first step and 20 after the second, a survivor of 196 against a clipped 255 gives a
+difference of 59 (reliability 59) when nothing is subtracted, but 79 (reliability 63) in the one-step base. The second
+step's minimum ``mu'`` is the minimum of the metrics after the first step::
+
+    mu' = min over p < M of min(pm[p] + h(p), 255) - mu
+
+where ``h(p)`` is the smaller cost of the two edges that leave ``p``, so it is found from the metrics before the pair,
+beside the compare. The stored metric of ``q`` is ``cand_win - mu'``.
+
+The decision of ``q`` at the second step is taken between ``cand_0`` and ``cand_1`` with ``tie_pred1[q]``, and the
+decision of each middle state at the first step is taken between its own ``c(i, 0)`` and ``c(i, 1)`` with its own
+``tie_pred1``. This is the tie order of two one-step compares: the lower edge index of the second step wins, then
+that of the first. A middle state's decision is not taken from the four candidates of ``q``, because two of them can
+both clip to 255 where its one-step candidates differ.
+
+The register exchange and the output calculator need the first step's results for every state: its decisions,
+differences and the smallest-metric state after it (lowest index on a tie). They are computed beside the two-step
+compare from the same metrics. The exchange applies the first step's update and then the second step's, each with
+the slot's rule, and the output of the first step is read from the exchange as it stands after the first update, at
+the first step's smallest-metric state.
+
+Max-log-MAP recursions over two steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each recursion of the max-log-MAP engine applies the same two-step compare without decisions, forward over ``alpha``
+and backward over ``beta``. The LLR stage needs the metrics at the step between the two of a pair (``alpha`` after the
+first step, ``beta`` before the second), which are formed by one one-step recursion step from the stored metrics.
+Windows keep ``L = 32`` steps counted from the stream's first step, so a clock's pair can straddle a window boundary
+and each step is placed by its own index within the window. The flags of section Unreachable states depend on the
+position of each step in the stream, as at one step a clock.
+
 Decode schedule
 ---------------
 
