@@ -255,7 +255,7 @@ module rsc_decoder
       .corrected     (inner_corrected),
       .llr_req       (llr.rd_en),
       .llr_offset    (llr.rd_offset),
-      .llr_data      (llr.rd_llr[S-1:0]),
+      .llr_data      (llr.rd_llr[0]),
       .llr_parity_err(llr_parity_err),
       .o2i_req       (in_o2i_req),
       .o2i_addr      (in_o2i_addr),

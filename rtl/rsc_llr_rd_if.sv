@@ -3,7 +3,8 @@
 interface rsc_llr_rd_if
   import rsc_pkg::*;
 #(
-    parameter int unsigned S = S_LARGE
+    parameter int unsigned S = S_LARGE,
+    parameter int unsigned STEPS = 1
 );
 
   // Head of the record queue, frames and loss records in arrival order.
@@ -15,16 +16,17 @@ interface rsc_llr_rd_if
   // Frame buffer that holds the head frame, named in parity error reports
   logic rec_buffer;
 
-  // Read of the head frame, one offset common to all S banks. Legal only while rec_valid is
-  // high and rec.loss is low. Bank t at offset j holds frame symbol t * W + j.
-  logic rd_en;
-  logic [W_W-1:0] rd_offset;
+  // Reads of the head frame, one per port and clock, port A at index 0. Each port has one offset
+  // in symbols common to all S banks. Legal only while rec_valid is high and rec.loss is low.
+  // Bank t at offset j holds frame symbol t * W + j.
+  logic [STEPS-1:0] rd_en;
+  logic [STEPS-1:0][W_W-1:0] rd_offset;
 
-  // Read data, two clocks after rd_en
-  logic rd_valid;
-  llr_t [S-1:0] rd_llr;
-  logic rd_parity_err;
-  logic [BANK_W-1:0] rd_err_bank;
+  // Read data of each port, two clocks after its rd_en
+  logic [STEPS-1:0] rd_valid;
+  llr_t [STEPS-1:0][S-1:0] rd_llr;
+  logic [STEPS-1:0] rd_parity_err;
+  logic [STEPS-1:0][BANK_W-1:0] rd_err_bank;
 
   modport store(
       output rec_valid,

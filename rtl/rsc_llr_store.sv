@@ -3,7 +3,8 @@
 module rsc_llr_store
   import rsc_pkg::*;
 #(
-    parameter int unsigned S = S_LARGE
+    parameter int unsigned S = S_LARGE,
+    parameter int unsigned STEPS = 1
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -13,7 +14,13 @@ module rsc_llr_store
 
   localparam int unsigned NUM_BUFFERS = 2;
   localparam int unsigned W_MAX = N_MAX / S;
-  localparam int unsigned ADDR_W = $clog2(W_MAX);
+
+  // At two steps a clock every word holds two symbols, so both ports can read a bank
+  localparam int unsigned WORDS = (W_MAX + STEPS - 1) / STEPS;
+  localparam int unsigned ADDR_W = $clog2(WORDS);
+  localparam int unsigned WORD_SHIFT = $clog2(STEPS);
+  localparam int unsigned LANE_SEL_W = (STEPS > 1) ? WORD_SHIFT : 1;
+  localparam int unsigned WORD_W = STEPS * LLR_W;
   localparam int unsigned WR_BANK_W = $clog2(S + 1);
   localparam int unsigned FIFO_PTR_W = $clog2(REC_FIFO_DEPTH);
   localparam int unsigned FIFO_COUNT_W = $clog2(REC_FIFO_DEPTH + 1);
@@ -41,16 +48,23 @@ module rsc_llr_store
   logic [FIFO_COUNT_W-1:0] count;
 
   // Memory ports
-  logic [NUM_BUFFERS-1:0][S-1:0] req;
-  logic [NUM_BUFFERS-1:0][S-1:0] we;
-  logic [NUM_BUFFERS-1:0][S-1:0][ADDR_W-1:0] addr;
-  logic [NUM_BUFFERS-1:0][S-1:0][LLR_W-1:0] rdata;
-  logic [NUM_BUFFERS-1:0][S-1:0] parity_err;
-  logic [NUM_BUFFERS-1:0][S-1:0] rvalid_unused;
-  logic read_q;
+  logic [NUM_BUFFERS-1:0][S-1:0][STEPS-1:0] req;
+  logic [NUM_BUFFERS-1:0][S-1:0][STEPS-1:0] we;
+  logic [NUM_BUFFERS-1:0][S-1:0][STEPS-1:0][ADDR_W-1:0] addr;
+  logic [STEPS-1:0][WORD_W-1:0] wdata;
+  logic [STEPS-1:0][WORD_W-1:0] wmask;
+  logic [NUM_BUFFERS-1:0][S-1:0][STEPS-1:0][WORD_W-1:0] rdata;
+  logic [NUM_BUFFERS-1:0][S-1:0][STEPS-1:0][STEPS-1:0] parity_err;
+  logic [NUM_BUFFERS-1:0][S-1:0][STEPS-1:0] rvalid_unused;
+  logic [STEPS-1:0][ADDR_W-1:0] rd_word;
+  logic [STEPS-1:0][LANE_SEL_W-1:0] rd_lane;
+  logic [ADDR_W-1:0] wr_word;
+  logic [LANE_SEL_W-1:0] wr_lane;
+  logic [STEPS-1:0] read_q;
   logic rd_buf_q;
-  logic [S-1:0] bank_err;
-  logic [BANK_W-1:0] err_bank;
+  logic [STEPS-1:0][LANE_SEL_W-1:0] rd_lane_q;
+  logic [STEPS-1:0][S-1:0] bank_err;
+  logic [STEPS-1:0][BANK_W-1:0] err_bank;
 
   assign frame.ready = open || !full[wr_buf];
   assign close = frame.rec_push && !frame.rec.loss;
@@ -128,18 +142,42 @@ module rsc_llr_store
   assign rd.rec_valid = (count != '0);
   assign rd.rec = rec_mem[head];
 
-  // Write one bank of the open buffer, read all banks of the head frame
+  // Split symbol offsets into word and lane
+  always_comb begin
+    for (int p = 0; p < STEPS; p++) begin
+      rd_word[p] = ADDR_W'(rd.rd_offset[p] >> WORD_SHIFT);
+      rd_lane[p] = (STEPS > 1) ? LANE_SEL_W'(rd.rd_offset[p]) : '0;
+    end
+  end
+
+  assign wr_word = ADDR_W'(cur_offset >> WORD_SHIFT);
+  assign wr_lane = (STEPS > 1) ? LANE_SEL_W'(cur_offset) : '0;
+
+  // Write the symbol into its lane through port A, with the other lane masked
+  always_comb begin
+    for (int p = 0; p < STEPS; p++) begin
+      wdata[p] = {STEPS{frame.wr_llr}};
+      for (int l = 0; l < STEPS; l++) begin
+        wmask[p][l*LLR_W+:LLR_W] = {LLR_W{wr_lane == LANE_SEL_W'(l)}};
+      end
+    end
+  end
+
+  // Write one bank of the open buffer, read all banks of the head frame on each port
   always_comb begin
     for (int b = 0; b < NUM_BUFFERS; b++) begin
       for (int t = 0; t < S; t++) begin
-        if (rd.rd_en && (rd_buf == 1'(b))) begin
-          req[b][t]  = 1'b1;
-          we[b][t]   = 1'b0;
-          addr[b][t] = ADDR_W'(rd.rd_offset);
-        end else begin
-          req[b][t]  = frame.wr_en && (wr_buf == 1'(b)) && (cur_bank == WR_BANK_W'(t));
-          we[b][t]   = 1'b1;
-          addr[b][t] = ADDR_W'(cur_offset);
+        for (int p = 0; p < STEPS; p++) begin
+          if (rd.rd_en[p] && (rd_buf == 1'(b))) begin
+            req[b][t][p]  = 1'b1;
+            we[b][t][p]   = 1'b0;
+            addr[b][t][p] = rd_word[p];
+          end else begin
+            req[b][t][p] = (p == 0) && frame.wr_en && (wr_buf == 1'(b)) &&
+                (cur_bank == WR_BANK_W'(t));
+            we[b][t][p] = 1'b1;
+            addr[b][t][p] = wr_word;
+          end
         end
       end
     end
@@ -148,17 +186,18 @@ module rsc_llr_store
   for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_buf
     for (genvar t = 0; t < S; t++) begin : g_bank
       rsc_ram #(
-          .DEPTH(W_MAX),
-          .WIDTH(LLR_W),
-          .LANES(1)
+          .DEPTH(WORDS),
+          .WIDTH(WORD_W),
+          .LANES(STEPS),
+          .PORTS(STEPS)
       ) u_ram (
           .clk       (clk),
           .rst_n     (rst_n),
           .req       (req[b][t]),
           .we        (we[b][t]),
           .addr      (addr[b][t]),
-          .wdata     (frame.wr_llr),
-          .wmask     ({LLR_W{1'b1}}),
+          .wdata     (wdata),
+          .wmask     (wmask),
           .rdata     (rdata[b][t]),
           .rvalid    (rvalid_unused[b][t]),
           .parity_err(parity_err[b][t])
@@ -166,47 +205,68 @@ module rsc_llr_store
     end
   end
 
-  // Select the buffer read last
+  // Select the buffer and the lanes read last
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_q   <= 1'b0;
+      read_q   <= '0;
       rd_buf_q <= 1'b0;
     end else begin
       read_q <= rd.rd_en;
-      if (rd.rd_en) begin
+      if (rd.rd_en != '0) begin
         rd_buf_q <= rd_buf;
       end
     end
   end
 
-  // Find the lowest bank with a parity error
+  if (STEPS > 1) begin : g_lane
+    always_ff @(posedge clk) begin
+      for (int p = 0; p < STEPS; p++) begin
+        if (rd.rd_en[p]) begin
+          rd_lane_q[p] <= rd_lane[p];
+        end
+      end
+    end
+  end else begin : g_one_lane
+    logic unused_lane;
+
+    assign rd_lane_q   = '0;
+    assign unused_lane = ^rd_lane;
+  end
+
+  // Find the lowest bank with a parity error in each port's symbol
   always_comb begin
-    bank_err = read_q ? parity_err[rd_buf_q] : '0;
-    err_bank = '0;
-    for (int t = S - 1; t >= 0; t--) begin
-      if (bank_err[t]) begin
-        err_bank = BANK_W'(t);
+    for (int p = 0; p < STEPS; p++) begin
+      err_bank[p] = '0;
+      for (int t = S - 1; t >= 0; t--) begin
+        bank_err[p][t] = read_q[p] && parity_err[rd_buf_q][t][p][rd_lane_q[p]];
+        if (bank_err[p][t]) begin
+          err_bank[p] = BANK_W'(t);
+        end
       end
     end
   end
 
-  // Register the words and the parity result before they leave the store
+  // Register the symbols and the parity result before they leave the store
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd.rd_valid      <= 1'b0;
-      rd.rd_parity_err <= 1'b0;
+      rd.rd_valid      <= '0;
+      rd.rd_parity_err <= '0;
       rd.rd_err_bank   <= '0;
     end else begin
-      rd.rd_valid      <= read_q;
-      rd.rd_parity_err <= |bank_err;
-      rd.rd_err_bank   <= err_bank;
+      for (int p = 0; p < STEPS; p++) begin
+        rd.rd_valid[p]      <= read_q[p];
+        rd.rd_parity_err[p] <= |bank_err[p];
+        rd.rd_err_bank[p]   <= err_bank[p];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_q) begin
-      for (int t = 0; t < S; t++) begin
-        rd.rd_llr[t] <= llr_t'(rdata[rd_buf_q][t]);
+    for (int p = 0; p < STEPS; p++) begin
+      if (read_q[p]) begin
+        for (int t = 0; t < S; t++) begin
+          rd.rd_llr[p][t] <= llr_t'(rdata[rd_buf_q][t][p][rd_lane_q[p]*LLR_W+:LLR_W]);
+        end
       end
     end
   end

@@ -1,22 +1,23 @@
-// Single-port RAM with parity
+// RAM with parity, one or two ports
 
 module rsc_ram #(
     parameter  int unsigned DEPTH   = 256,
     parameter  int unsigned WIDTH   = 8,
     parameter  int unsigned LANES   = 1,
+    parameter  int unsigned PORTS   = 1,
     parameter  string       MAPPING = "size",
     localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              req,
-    input  logic              we,
-    input  logic [ADDR_W-1:0] addr,
-    input  logic [ WIDTH-1:0] wdata,
-    input  logic [ WIDTH-1:0] wmask,
-    output logic [ WIDTH-1:0] rdata,
-    output logic              rvalid,
-    output logic [ LANES-1:0] parity_err
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic [PORTS-1:0]             req,
+    input  logic [PORTS-1:0]             we,
+    input  logic [PORTS-1:0][ADDR_W-1:0] addr,
+    input  logic [PORTS-1:0][ WIDTH-1:0] wdata,
+    input  logic [PORTS-1:0][ WIDTH-1:0] wmask,
+    output logic [PORTS-1:0][ WIDTH-1:0] rdata,
+    output logic [PORTS-1:0]             rvalid,
+    output logic [PORTS-1:0][ LANES-1:0] parity_err
 );
 
   // Arrays above this size must be macros in the flow
@@ -31,11 +32,11 @@ module rsc_ram #(
   localparam bit BY_SIZE = DEPTH * STORE_W > FLOP_MAX_BITS;
   localparam bit BY_REQUEST = !BY_SIZE && MAPPING == "macro";
 
-  logic [STORE_W-1:0] store_wdata;
-  logic [STORE_W-1:0] store_wmask;
-  logic [STORE_W-1:0] store_rdata;
-  logic [  LANES-1:0] wparity;
-  logic [  LANES-1:0] lane_written;
+  logic [PORTS-1:0][STORE_W-1:0] store_wdata;
+  logic [PORTS-1:0][STORE_W-1:0] store_wmask;
+  logic [PORTS-1:0][STORE_W-1:0] store_rdata;
+  logic [PORTS-1:0][  LANES-1:0] wparity;
+  logic [PORTS-1:0][  LANES-1:0] lane_written;
 
   if (LANES == 0 || WIDTH % LANES != 0) begin : g_bad_lanes
     $error("rsc_ram: WIDTH %0d is not a whole number of %0d parity lanes", WIDTH, LANES);
@@ -45,16 +46,21 @@ module rsc_ram #(
     $error("rsc_ram: unknown MAPPING \"%s\", expected \"size\" or \"macro\"", MAPPING);
   end
 
-  // Even parity per lane, written with any write to the lane
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      wparity[l]      = ^wdata[l*LANE_W+:LANE_W];
-      lane_written[l] = |wmask[l*LANE_W+:LANE_W];
-    end
+  if (PORTS != 1 && PORTS != 2) begin : g_bad_ports
+    $error("rsc_ram: %0d ports, expected 1 or 2", PORTS);
   end
 
-  assign store_wdata = {wparity, wdata};
-  assign store_wmask = {lane_written, wmask};
+  // Even parity per lane, written with any write to the lane
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      for (int l = 0; l < LANES; l++) begin
+        wparity[p][l]      = ^wdata[p][l*LANE_W+:LANE_W];
+        lane_written[p][l] = |wmask[p][l*LANE_W+:LANE_W];
+      end
+      store_wdata[p] = {wparity[p], wdata[p]};
+      store_wmask[p] = {lane_written[p], wmask[p]};
+    end
+  end
 
 `ifndef SYNTHESIS
   // Flip one stored bit for parity error injection, data bits first, then one parity bit per lane
@@ -71,6 +77,7 @@ module rsc_ram #(
     rsc_ram_macro #(
         .DEPTH      (DEPTH),
         .WIDTH      (STORE_W),
+        .PORTS      (PORTS),
         .COLUMN_TAIL(BY_REQUEST)
     ) u_array (
         .clk  (clk),
@@ -84,7 +91,8 @@ module rsc_ram #(
   end else begin : g_array
     rsc_ram_flops #(
         .DEPTH(DEPTH),
-        .WIDTH(STORE_W)
+        .WIDTH(STORE_W),
+        .PORTS(PORTS)
     ) u_array (
         .clk  (clk),
         .req  (req),
@@ -96,23 +104,30 @@ module rsc_ram #(
     );
   end
 
-  // Read data follows the request by one clock
+  // Read data follows each port's request by one clock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rvalid <= 1'b0;
+      rvalid <= '0;
     end else begin
-      rvalid <= req && !we;
+      rvalid <= req & ~we;
     end
   end
 
   // Pass the read data on. Macro data leaves the macro 7 to 9 ns after the clock at the slow
   // corner, so a user should register rdata and parity_err before any further logic.
-  assign rdata = store_rdata[WIDTH-1:0];
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      rdata[p] = store_rdata[p][WIDTH-1:0];
+    end
+  end
 
   // Check parity with the read data
   always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      parity_err[l] = rvalid && (^{store_rdata[WIDTH+l], store_rdata[l*LANE_W+:LANE_W]});
+    for (int p = 0; p < PORTS; p++) begin
+      for (int l = 0; l < LANES; l++) begin
+        parity_err[p][l] = rvalid[p] &&
+            (^{store_rdata[p][WIDTH+l], store_rdata[p][l*LANE_W+:LANE_W]});
+      end
     end
   end
 

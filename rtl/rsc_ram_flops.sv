@@ -3,25 +3,28 @@
 module rsc_ram_flops #(
     parameter  int unsigned DEPTH  = 16,
     parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned PORTS  = 1,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
-    input  logic              req,
-    input  logic              we,
-    input  logic [ADDR_W-1:0] addr,
-    input  logic [ WIDTH-1:0] wdata,
-    input  logic [ WIDTH-1:0] wmask,
-    output logic [ WIDTH-1:0] rdata
+    input  logic                         clk,
+    input  logic [PORTS-1:0]             req,
+    input  logic [PORTS-1:0]             we,
+    input  logic [PORTS-1:0][ADDR_W-1:0] addr,
+    input  logic [PORTS-1:0][ WIDTH-1:0] wdata,
+    input  logic [PORTS-1:0][ WIDTH-1:0] wmask,
+    output logic [PORTS-1:0][ WIDTH-1:0] rdata
 );
 
   logic [WIDTH-1:0] memory[DEPTH];
 
-  // Write masked bits
+  // Write masked bits, port B after port A
   always_ff @(posedge clk) begin
-    if (req && we) begin
-      for (int b = 0; b < WIDTH; b++) begin
-        if (wmask[b]) begin
-          memory[addr][b] <= wdata[b];
+    for (int p = 0; p < PORTS; p++) begin
+      if (req[p] && we[p]) begin
+        for (int b = 0; b < WIDTH; b++) begin
+          if (wmask[p][b]) begin
+            memory[addr[p]][b] <= wdata[p][b];
+          end
         end
       end
     end
@@ -29,8 +32,10 @@ module rsc_ram_flops #(
 
   // Read, holding the last word between reads
   always_ff @(posedge clk) begin
-    if (req && !we) begin
-      rdata <= memory[addr];
+    for (int p = 0; p < PORTS; p++) begin
+      if (req[p] && !we[p]) begin
+        rdata[p] <= memory[addr[p]];
+      end
     end
   end
 

@@ -3,21 +3,22 @@
 module rsc_ram_macro #(
     parameter  int unsigned DEPTH       = 2048,
     parameter  int unsigned WIDTH       = 8,
+    parameter  int unsigned PORTS       = 1,
     parameter  bit          COLUMN_TAIL = 1'b0,
     localparam int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
-    input  logic              req,
-    input  logic              we,
-    input  logic [ADDR_W-1:0] addr,
-    input  logic [ WIDTH-1:0] wdata,
-    input  logic [ WIDTH-1:0] wmask,
-    output logic [ WIDTH-1:0] rdata
+    input  logic                         clk,
+    input  logic [PORTS-1:0]             req,
+    input  logic [PORTS-1:0]             we,
+    input  logic [PORTS-1:0][ADDR_W-1:0] addr,
+    input  logic [PORTS-1:0][ WIDTH-1:0] wdata,
+    input  logic [PORTS-1:0][ WIDTH-1:0] wmask,
+    output logic [PORTS-1:0][ WIDTH-1:0] rdata
 );
 
-  // Macros with ready views in the flow, area in square microns
-  localparam int unsigned NUM_MACROS = 10;
-  localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{
+  // Single-port macros with ready views in the flow, area in square microns
+  localparam int unsigned SINGLE_MACROS = 10;
+  localparam int unsigned SINGLE_DEPTH[SINGLE_MACROS] = '{
       64,
       256,
       256,
@@ -29,8 +30,8 @@ module rsc_ram_macro #(
       4096,
       4096
   };
-  localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{64, 48, 64, 64, 8, 16, 64, 64, 8, 16};
-  localparam longint unsigned MACRO_AREA[NUM_MACROS] = '{
+  localparam int unsigned SINGLE_WIDTH[SINGLE_MACROS] = '{64, 48, 64, 64, 8, 16, 64, 64, 8, 16};
+  localparam longint unsigned SINGLE_AREA[SINGLE_MACROS] = '{
       50489,
       70850,
       93181,
@@ -43,6 +44,26 @@ module rsc_ram_macro #(
       257609
   };
 
+  // Dual-port macro with views in the PDK
+  localparam int unsigned DUAL_DEPTH = 1024;
+  localparam int unsigned DUAL_WIDTH = 16;
+  localparam longint unsigned DUAL_AREA = 155154;
+
+  localparam int unsigned NUM_MACROS = (PORTS > 1) ? 1 : SINGLE_MACROS;
+  localparam int unsigned MACRO_INDEX_W = $clog2(SINGLE_MACROS);
+
+  function automatic int unsigned macro_depth(logic [MACRO_INDEX_W-1:0] index);
+    return (PORTS > 1) ? DUAL_DEPTH : SINGLE_DEPTH[index];
+  endfunction
+
+  function automatic int unsigned macro_width(logic [MACRO_INDEX_W-1:0] index);
+    return (PORTS > 1) ? DUAL_WIDTH : SINGLE_WIDTH[index];
+  endfunction
+
+  function automatic longint unsigned macro_area(logic [MACRO_INDEX_W-1:0] index);
+    return (PORTS > 1) ? DUAL_AREA : SINGLE_AREA[index];
+  endfunction
+
   // Leftover words past the last full macro row go to flops when that is smaller than another
   // row of macros. The cap keeps the tail's read mux short and far below the flow's memory limit.
   localparam longint unsigned FLOP_BIT_AREA = 80;
@@ -52,8 +73,6 @@ module rsc_ram_macro #(
   // beside the macros, under the same cap. Layouts from NUM_MACROS on are those.
   localparam int unsigned NUM_LAYOUTS = COLUMN_TAIL ? 2 * NUM_MACROS : NUM_MACROS;
 
-  localparam int unsigned MACRO_INDEX_W = $clog2(NUM_MACROS);
-
   function automatic logic [MACRO_INDEX_W-1:0] layout_macro(int unsigned layout);
     return MACRO_INDEX_W'(layout % NUM_MACROS);
   endfunction
@@ -62,15 +81,15 @@ module rsc_ram_macro #(
     if (layout < NUM_MACROS) begin
       return 0;
     end
-    return WIDTH % MACRO_WIDTH[layout_macro(layout)];
+    return WIDTH % macro_width(layout_macro(layout));
   endfunction
 
   function automatic int unsigned layout_cols(int unsigned layout);
-    logic [MACRO_INDEX_W-1:0] index = layout_macro(layout);
+    int unsigned width = macro_width(layout_macro(layout));
     if (layout < NUM_MACROS) begin
-      return (WIDTH + MACRO_WIDTH[index] - 1) / MACRO_WIDTH[index];
+      return (WIDTH + width - 1) / width;
     end
-    return WIDTH / MACRO_WIDTH[index];
+    return WIDTH / width;
   endfunction
 
   function automatic bit layout_valid(int unsigned layout);
@@ -83,20 +102,20 @@ module rsc_ram_macro #(
   endfunction
 
   function automatic bit layout_has_tail(int unsigned layout);
-    logic [MACRO_INDEX_W-1:0] index = layout_macro(layout);
+    int unsigned depth = macro_depth(layout_macro(layout));
     int unsigned macro_bits = WIDTH - layout_column_bits(layout);
-    int unsigned full_rows = DEPTH / MACRO_DEPTH[index];
-    int unsigned tail_words = DEPTH % MACRO_DEPTH[index];
-    longint unsigned row_area = longint'(layout_cols(layout)) * MACRO_AREA[index];
+    int unsigned full_rows = DEPTH / depth;
+    int unsigned tail_words = DEPTH % depth;
+    longint unsigned row_area = longint'(layout_cols(layout)) * macro_area(layout_macro(layout));
     longint unsigned tail_area = longint'(tail_words) * macro_bits * FLOP_BIT_AREA;
     return full_rows > 0 && tail_words > 0 && tail_words * macro_bits <= TAIL_MAX_BITS &&
         tail_area < row_area;
   endfunction
 
   function automatic int unsigned layout_rows(int unsigned layout);
-    logic [MACRO_INDEX_W-1:0] index = layout_macro(layout);
-    int unsigned full_rows = DEPTH / MACRO_DEPTH[index];
-    if (DEPTH % MACRO_DEPTH[index] == 0 || layout_has_tail(layout)) begin
+    int unsigned depth = macro_depth(layout_macro(layout));
+    int unsigned full_rows = DEPTH / depth;
+    if (DEPTH % depth == 0 || layout_has_tail(layout)) begin
       return full_rows;
     end
     return full_rows + 1;
@@ -105,8 +124,8 @@ module rsc_ram_macro #(
   function automatic longint unsigned layout_area(int unsigned layout);
     logic [MACRO_INDEX_W-1:0] index = layout_macro(layout);
     int unsigned macro_bits = WIDTH - layout_column_bits(layout);
-    longint unsigned area = longint'(layout_rows(layout) * layout_cols(layout)) * MACRO_AREA[index];
-    int unsigned tail_bits = DEPTH % MACRO_DEPTH[index] * macro_bits;
+    longint unsigned area = longint'(layout_rows(layout) * layout_cols(layout)) * macro_area(index);
+    int unsigned tail_bits = DEPTH % macro_depth(index) * macro_bits;
     if (layout_has_tail(layout)) begin
       area += longint'(tail_bits) * FLOP_BIT_AREA;
     end
@@ -126,8 +145,8 @@ module rsc_ram_macro #(
   endfunction
 
   localparam int unsigned CHOICE = best_layout();
-  localparam int unsigned CELL_DEPTH = MACRO_DEPTH[layout_macro(CHOICE)];
-  localparam int unsigned CELL_WIDTH = MACRO_WIDTH[layout_macro(CHOICE)];
+  localparam int unsigned CELL_DEPTH = macro_depth(layout_macro(CHOICE));
+  localparam int unsigned CELL_WIDTH = macro_width(layout_macro(CHOICE));
   localparam int unsigned CELL_ADDR_W = $clog2(CELL_DEPTH);
   localparam int unsigned COLS = layout_cols(CHOICE);
   localparam int unsigned ROWS = layout_rows(CHOICE);
@@ -138,24 +157,30 @@ module rsc_ram_macro #(
   localparam int unsigned ROW_W = (ADDR_W > CELL_ADDR_W) ? ADDR_W - CELL_ADDR_W : 1;
   localparam int unsigned PAD_W = COLS * CELL_WIDTH;
 
-  logic [      ROW_W-1:0] row;
-  logic [CELL_ADDR_W-1:0] cell_addr;
-  logic [      PAD_W-1:0] wdata_pad;
-  logic [      PAD_W-1:0] wmask_pad;
-  logic [      PAD_W-1:0] rdata_pad;
-  logic [      PAD_W-1:0] row_dout    [ROWS];
-  logic [      PAD_W-1:0] tail_dout;
-  logic [ MACRO_BITS-1:0] macro_rdata;
+  logic [PORTS-1:0][      ROW_W-1:0] row;
+  logic [PORTS-1:0][CELL_ADDR_W-1:0] cell_addr;
+  logic [PORTS-1:0][      PAD_W-1:0] wdata_pad;
+  logic [PORTS-1:0][      PAD_W-1:0] wmask_pad;
+  logic [PORTS-1:0][      PAD_W-1:0] rdata_pad;
+  logic [PORTS-1:0][      PAD_W-1:0] row_dout    [ROWS];
+  logic [PORTS-1:0][      PAD_W-1:0] tail_dout;
+  logic [PORTS-1:0][ MACRO_BITS-1:0] macro_wdata;
+  logic [PORTS-1:0][ MACRO_BITS-1:0] macro_wmask;
+  logic [PORTS-1:0][ MACRO_BITS-1:0] macro_rdata;
 
-  // Split the address into macro row and word
-  if (ADDR_W > CELL_ADDR_W) begin : g_row_addr
-    assign row = ROW_W'(addr >> CELL_ADDR_W);
-  end else begin : g_one_row
-    assign row = '0;
+  // Split each port's address into macro row and word
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    if (ADDR_W > CELL_ADDR_W) begin : g_row_addr
+      assign row[p] = ROW_W'(addr[p] >> CELL_ADDR_W);
+    end else begin : g_one_row
+      assign row[p] = '0;
+    end
+    assign cell_addr[p]   = CELL_ADDR_W'(addr[p]);
+    assign macro_wdata[p] = wdata[p][MACRO_BITS-1:0];
+    assign macro_wmask[p] = wmask[p][MACRO_BITS-1:0];
+    assign wdata_pad[p]   = PAD_W'(macro_wdata[p]);
+    assign wmask_pad[p]   = PAD_W'(macro_wmask[p]);
   end
-  assign cell_addr = CELL_ADDR_W'(addr);
-  assign wdata_pad = PAD_W'(wdata[MACRO_BITS-1:0]);
-  assign wmask_pad = PAD_W'(wmask[MACRO_BITS-1:0]);
 
 `ifndef SYNTHESIS
   // Route a bit flip to the flop column, or to the macro or flop row holding the word. Each cell
@@ -185,23 +210,40 @@ module rsc_ram_macro #(
 
   // Macro rows and columns
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    logic men;
+    logic [PORTS-1:0] men;
+    logic [PORTS-1:0] ren;
 
-    assign men = req && row == ROW_W'(r);
+    always_comb begin
+      for (int p = 0; p < PORTS; p++) begin
+        men[p] = req[p] && row[p] == ROW_W'(r);
+        ren[p] = !we[p];
+      end
+    end
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
+      logic [PORTS-1:0][CELL_WIDTH-1:0] cell_din;
+      logic [PORTS-1:0][CELL_WIDTH-1:0] cell_bm;
+      logic [PORTS-1:0][CELL_WIDTH-1:0] cell_dout;
+
+      for (genvar p = 0; p < PORTS; p++) begin : g_port
+        assign cell_din[p] = wdata_pad[p][c*CELL_WIDTH+:CELL_WIDTH];
+        assign cell_bm[p] = wmask_pad[p][c*CELL_WIDTH+:CELL_WIDTH];
+        assign row_dout[r][p][c*CELL_WIDTH+:CELL_WIDTH] = cell_dout[p];
+      end
+
       rsc_ram_cell #(
           .DEPTH(CELL_DEPTH),
-          .WIDTH(CELL_WIDTH)
+          .WIDTH(CELL_WIDTH),
+          .PORTS(PORTS)
       ) u_cell (
           .clk (clk),
           .men (men),
           .wen (we),
-          .ren (!we),
+          .ren (ren),
           .addr(cell_addr),
-          .din (wdata_pad[c*CELL_WIDTH+:CELL_WIDTH]),
-          .bm  (wmask_pad[c*CELL_WIDTH+:CELL_WIDTH]),
-          .dout(row_dout[r][c*CELL_WIDTH+:CELL_WIDTH])
+          .din (cell_din),
+          .bm  (cell_bm),
+          .dout(cell_dout)
       );
 
 `ifndef SYNTHESIS
@@ -216,22 +258,29 @@ module rsc_ram_macro #(
 
   // Flop rows past the last macro row
   if (TAIL > 0) begin : g_tail
-    logic tail_req;
-    logic [MACRO_BITS-1:0] tail_rdata;
+    logic [PORTS-1:0] tail_req;
+    logic [PORTS-1:0][TAIL_ADDR_W-1:0] tail_addr;
+    logic [PORTS-1:0][MACRO_BITS-1:0] tail_rdata;
 
-    assign tail_req  = req && row == ROW_W'(ROWS);
-    assign tail_dout = PAD_W'(tail_rdata);
+    always_comb begin
+      for (int p = 0; p < PORTS; p++) begin
+        tail_req[p]  = req[p] && row[p] == ROW_W'(ROWS);
+        tail_addr[p] = TAIL_ADDR_W'(cell_addr[p]);
+        tail_dout[p] = PAD_W'(tail_rdata[p]);
+      end
+    end
 
     rsc_ram_flops #(
         .DEPTH(TAIL),
-        .WIDTH(MACRO_BITS)
+        .WIDTH(MACRO_BITS),
+        .PORTS(PORTS)
     ) u_tail (
         .clk  (clk),
         .req  (tail_req),
         .we   (we),
-        .addr (TAIL_ADDR_W'(cell_addr)),
-        .wdata(wdata[MACRO_BITS-1:0]),
-        .wmask(wmask[MACRO_BITS-1:0]),
+        .addr (tail_addr),
+        .wdata(macro_wdata),
+        .wmask(macro_wmask),
         .rdata(tail_rdata)
     );
 
@@ -246,21 +295,25 @@ module rsc_ram_macro #(
     assign tail_dout = '0;
   end
 
-  // Remember which row was read and select it
+  // Remember which row each port read and select it
   if (ROWS > 1 || TAIL > 0) begin : g_row_select
-    logic [ROW_W-1:0] row_q;
+    logic [PORTS-1:0][ROW_W-1:0] row_q;
 
     always_ff @(posedge clk) begin
-      if (req && !we) begin
-        row_q <= row;
+      for (int p = 0; p < PORTS; p++) begin
+        if (req[p] && !we[p]) begin
+          row_q[p] <= row[p];
+        end
       end
     end
 
     always_comb begin
-      rdata_pad = tail_dout;
-      for (int r = 0; r < ROWS; r++) begin
-        if (row_q == ROW_W'(r)) begin
-          rdata_pad = row_dout[r];
+      for (int p = 0; p < PORTS; p++) begin
+        rdata_pad[p] = tail_dout[p];
+        for (int r = 0; r < ROWS; r++) begin
+          if (row_q[p] == ROW_W'(r)) begin
+            rdata_pad[p] = row_dout[r][p];
+          end
         end
       end
     end
@@ -271,31 +324,50 @@ module rsc_ram_macro #(
     assign unused_tail = ^tail_dout;
   end
 
-  assign macro_rdata = rdata_pad[MACRO_BITS-1:0];
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      macro_rdata[p] = rdata_pad[p][MACRO_BITS-1:0];
+    end
+  end
 
   if (PAD_W > MACRO_BITS) begin : g_pad
     logic unused_pad;
-    assign unused_pad = ^rdata_pad[PAD_W-1:MACRO_BITS];
+
+    always_comb begin
+      unused_pad = 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        unused_pad ^= ^rdata_pad[p][PAD_W-1:MACRO_BITS];
+      end
+    end
   end
 
   // Flop column beside the macros, over every word
   if (COLUMN_BITS > 0) begin : g_column
-    logic [COLUMN_BITS-1:0] column_rdata;
+    logic [PORTS-1:0][COLUMN_BITS-1:0] column_wdata;
+    logic [PORTS-1:0][COLUMN_BITS-1:0] column_wmask;
+    logic [PORTS-1:0][COLUMN_BITS-1:0] column_rdata;
+
+    always_comb begin
+      for (int p = 0; p < PORTS; p++) begin
+        column_wdata[p] = wdata[p][WIDTH-1:MACRO_BITS];
+        column_wmask[p] = wmask[p][WIDTH-1:MACRO_BITS];
+        rdata[p] = {column_rdata[p], macro_rdata[p]};
+      end
+    end
 
     rsc_ram_flops #(
         .DEPTH(DEPTH),
-        .WIDTH(COLUMN_BITS)
+        .WIDTH(COLUMN_BITS),
+        .PORTS(PORTS)
     ) u_column (
         .clk  (clk),
         .req  (req),
         .we   (we),
         .addr (addr),
-        .wdata(wdata[WIDTH-1:MACRO_BITS]),
-        .wmask(wmask[WIDTH-1:MACRO_BITS]),
+        .wdata(column_wdata),
+        .wmask(column_wmask),
         .rdata(column_rdata)
     );
-
-    assign rdata = {column_rdata, macro_rdata};
 
 `ifndef SYNTHESIS
     always @(flip_now) begin

@@ -10,3 +10,5 @@ dv/models/RM_IHPSG13_1P_4096x16_c3_bm_bist.sv
 dv/models/RM_IHPSG13_1P_4096x8_c3_bm_bist.sv
 dv/models/RM_IHPSG13_1P_512x64_c2_bm_bist.sv
 dv/models/RM_IHPSG13_1P_64x64_c2_bm_bist.sv
+dv/models/rsc_sram_2p_model.sv
+dv/models/RM_IHPSG13_2P_1024x16_c2_bm_bist.sv

@@ -5,7 +5,9 @@ module rsc_ram_tb #(
     parameter int unsigned STEPS = 1
 );
 
-  localparam int unsigned NUM_ENVS = 7;
+  // Single-port mappings, then at two steps a clock the dual-port ones and the extrinsic array
+  localparam int unsigned SINGLE_ENVS = 7;
+  localparam int unsigned NUM_ENVS = (STEPS > 1) ? SINGLE_ENVS + 4 : SINGLE_ENVS;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   logic clk;
@@ -109,6 +111,58 @@ module rsc_ram_tb #(
       .errors(errors[6])
   );
 
+  if (STEPS > 1) begin : g_dual
+    rsc_ram_dual_env #(
+        .LABEL("dual_flops"),
+        .DEPTH(40),
+        .WIDTH(10),
+        .LANES(2)
+    ) u_dual_flops (
+        .clk   (clk),
+        .seed  (seed + 7),
+        .done  (done[7]),
+        .errors(errors[7])
+    );
+
+    // Bank of the large build's extrinsic arrays and frame buffers, one macro and a flop row
+    rsc_ram_dual_env #(
+        .LABEL ("dual_tail"),
+        .DEPTH (1025),
+        .WIDTH (12),
+        .LANES (2),
+        .MACROS(1)
+    ) u_dual_tail (
+        .clk   (clk),
+        .seed  (seed + 8),
+        .done  (done[8]),
+        .errors(errors[8])
+    );
+
+    rsc_ram_dual_env #(
+        .LABEL ("dual_rows"),
+        .DEPTH (2050),
+        .WIDTH (6),
+        .MACROS(2)
+    ) u_dual_rows (
+        .clk   (clk),
+        .seed  (seed + 9),
+        .done  (done[9]),
+        .errors(errors[9])
+    );
+
+    rsc_ext_mem_env #(
+        .LABEL ("ext_mem"),
+        .S     (S),
+        .DEPTH (1025),
+        .MACROS(S)
+    ) u_ext_mem (
+        .clk   (clk),
+        .seed  (seed + 10),
+        .done  (done[10]),
+        .errors(errors[10])
+    );
+  end
+
   // Stop a hung run
   initial cycles = 0;
 
@@ -124,7 +178,7 @@ module rsc_ram_tb #(
     int unsigned total;
 
     void'($value$plusargs("seed=%d", seed));
-    $display("rsc_ram_tb: S = %0d, seed %0d", S, seed);
+    $display("rsc_ram_tb: S = %0d, STEPS = %0d, seed %0d", S, STEPS, seed);
     wait (&done);
 
     total = 0;

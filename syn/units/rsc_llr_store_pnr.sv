@@ -3,7 +3,8 @@
 module rsc_llr_store_pnr
   import rsc_pkg::*;
 #(
-    parameter int unsigned S = S_LARGE
+    parameter int unsigned S = S_LARGE,
+    parameter int unsigned STEPS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,20 +19,23 @@ module rsc_llr_store_pnr
     input  frame_rec_t           frame_rec,
 
     // Records and reads
-    output logic                    rd_rec_valid,
-    output frame_rec_t              rd_rec,
-    input  logic                    rd_rec_pop,
-    output logic                    rd_rec_buffer,
-    input  logic                    rd_rd_en,
-    input  logic       [   W_W-1:0] rd_rd_offset,
-    output logic                    rd_rd_valid,
-    output llr_t       [     S-1:0] rd_rd_llr,
-    output logic                    rd_rd_parity_err,
-    output logic       [BANK_W-1:0] rd_rd_err_bank
+    output logic                               rd_rec_valid,
+    output frame_rec_t                         rd_rec,
+    input  logic                               rd_rec_pop,
+    output logic                               rd_rec_buffer,
+    input  logic       [STEPS-1:0]             rd_rd_en,
+    input  logic       [STEPS-1:0][   W_W-1:0] rd_rd_offset,
+    output logic       [STEPS-1:0]             rd_rd_valid,
+    output llr_t       [STEPS-1:0][     S-1:0] rd_rd_llr,
+    output logic       [STEPS-1:0]             rd_rd_parity_err,
+    output logic       [STEPS-1:0][BANK_W-1:0] rd_rd_err_bank
 );
 
   rsc_frame_if frame ();
-  rsc_llr_rd_if #(.S(S)) rd ();
+  rsc_llr_rd_if #(
+      .S    (S),
+      .STEPS(STEPS)
+  ) rd ();
 
   // Frames
   assign frame_ready = frame.ready;
@@ -55,7 +59,8 @@ module rsc_llr_store_pnr
   assign rd_rd_err_bank = rd.rd_err_bank;
 
   rsc_llr_store #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_llr_store (
       .clk  (clk),
       .rst_n(rst_n),
