@@ -28,7 +28,10 @@ module rsc_rx_tb
   rsc_rx_cfg_if cfg ();
   rsc_rx_sym_if sym ();
   rsc_frame_if frame ();
-  rsc_llr_rd_if #(.S(S)) rd ();
+  rsc_llr_rd_if #(
+      .S    (S),
+      .STEPS(STEPS)
+  ) rd ();
 
   // Design under test
   rsc_ingress u_ingress (
@@ -55,7 +58,8 @@ module rsc_rx_tb
   );
 
   rsc_llr_store #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_llr_store (
       .clk  (clk),
       .rst_n(rst_n),
@@ -350,43 +354,150 @@ module rsc_rx_tb
   int unsigned flip_word;
   logic [S-1:0] flip_banks;
 
-  // Flip from inside the generate loop, so each call reaches its own bank instance
+  // Flip from inside the generate loop, so each call reaches its own bank instance. A stored
+  // word holds STEPS symbols and then one parity bit per symbol.
   for (genvar b = 0; b < 2; b++) begin : g_flip_buffer
     for (genvar t = 0; t < S; t++) begin : g_flip_bank
       always @(flip_now) begin
         if (flip_buffer == b && flip_banks[t]) begin
-          u_llr_store.g_buf[b].g_bank[t].u_ram.flip_bit(flip_word, LLR_W);
+          u_llr_store.g_buf[b].g_bank[t].u_ram.flip_bit(flip_word / STEPS,
+                                                        STEPS * LLR_W + flip_word % STEPS);
         end
       end
     end
   end
 
   task automatic flip_parity(int unsigned buffer, int unsigned word, logic [S-1:0] banks);
-    $display("[%0t] flipping the parity bit of word %0d in buffer %0d, banks %b", $time, word,
-             buffer, banks);
+    $display("[%0t] flipping the parity bit of symbol offset %0d in buffer %0d, banks %b", $time,
+             word, buffer, banks);
     flip_buffer = buffer;
-    flip_word = word;
-    flip_banks = banks;
+    flip_word   = word;
+    flip_banks  = banks;
     ->flip_now;
 
     // Let every macro take this flip before the next, as each passes its flips through one event
     #1;
   endtask
 
-  // Parity result expected with word j of the frame being read
-  function automatic void expect_parity(bit corrupted, int unsigned j);
+  // Parity result expected on a port with offset j of the frame being read
+  function automatic void expect_parity(bit corrupted, int unsigned port, int unsigned j);
     int unsigned want_bank;
     bit want_err;
-    want_err = corrupted && (j == p_parity_word || j == p_parity_word + PARITY_SECOND_WORD);
+    want_err  = corrupted && (j == p_parity_word || j == p_parity_word + PARITY_SECOND_WORD);
     want_bank = (j == p_parity_word) ? PARITY_LOW_BANK : PARITY_HIGH_BANK;
     if (want_err) parity_reads++;
-    if (rd.rd_parity_err !== want_err) begin
-      fail($sformatf("word %0d: rd_parity_err %b, expected %b", j, rd.rd_parity_err, want_err));
-    end else if (want_err && int'(rd.rd_err_bank) != want_bank) begin
-      fail($sformatf("word %0d: parity error names bank %0d, expected %0d", j, rd.rd_err_bank,
-                     want_bank));
+    if (rd.rd_parity_err[port] !== want_err) begin
+      fail($sformatf(
+           "port %0d offset %0d: rd_parity_err %b, expected %b",
+           port,
+           j,
+           rd.rd_parity_err[port],
+           want_err
+           ));
+    end else if (want_err && int'(rd.rd_err_bank[port]) != want_bank) begin
+      fail($sformatf(
+           "port %0d offset %0d: parity error names bank %0d, expected %0d",
+           port,
+           j,
+           rd.rd_err_bank[port],
+           want_bank
+           ));
     end
   endfunction
+
+  // Read every offset of the head frame once, one per clock through the only port
+  task automatic read_one_port(bit corrupted, ref llr_t got[$]);
+    for (int j = 0; j <= p_w + 1 && rst_n; j++) begin
+      if (j > 1) begin
+        if (!rd.rd_valid[0]) fail("read data not valid two clocks after the request");
+        expect_parity(corrupted, 0, j - 2);
+        for (int t = 0; t < S; t++) got[t*p_w+j-2] = rd.rd_llr[0][t];
+      end
+      rd.rd_en[0] = (j < p_w);
+      rd.rd_offset[0] = W_W'(j);
+      if (j <= p_w) @(negedge clk);
+    end
+    rd.rd_en = '0;
+  endtask
+
+  // Read every offset of the head frame once through both ports: clocks with both ports in
+  // order or swapped, with port A or port B alone, and idle clocks
+  task automatic read_two_ports(bit corrupted, ref llr_t got[$]);
+    localparam int unsigned LATENCY = 2;
+    localparam int unsigned PORT_B = STEPS - 1;
+    logic [STEPS-1:0] used[$];
+    logic [STEPS-1:0][W_W-1:0] offsets[$];
+    logic [STEPS-1:0] use_port;
+    logic [STEPS-1:0][W_W-1:0] at;
+    int unsigned next;
+    int unsigned in_flight;
+    int unsigned offset;
+    next = 0;
+    in_flight = 0;
+    while ((next < p_w || in_flight > 0) && rst_n) begin
+      // Check the clock issued two clocks ago
+      if (used.size() == LATENCY) begin
+        use_port = used.pop_front();
+        at = offsets.pop_front();
+        for (int p = 0; p < STEPS; p++) begin
+          if (rd.rd_valid[p] !== use_port[p]) begin
+            fail($sformatf("port %0d rd_valid %b, expected %b", p, rd.rd_valid[p], use_port[p]));
+          end
+          if (use_port[p]) begin
+            offset = int'(at[p]);
+            in_flight--;
+            expect_parity(corrupted, p, offset);
+            for (int t = 0; t < S; t++) got[t*p_w+offset] = rd.rd_llr[p][t];
+          end else if (rd.rd_parity_err[p] !== 1'b0) begin
+            fail($sformatf("port %0d parity error without a read", p));
+          end
+        end
+      end
+
+      // Issue the next clock
+      use_port = '0;
+      at = '0;
+      if (next < p_w) begin
+        case ($urandom_range(
+            5
+        ))
+          0: begin
+            use_port[PORT_B] = 1'b1;
+            at[PORT_B] = W_W'(next);
+            use_port[0] = next + 1 < p_w;
+            at[0] = W_W'(next + 1);
+          end
+          1: begin
+            use_port[0] = 1'b1;
+            at[0] = W_W'(next);
+          end
+          2: begin
+            use_port[PORT_B] = 1'b1;
+            at[PORT_B] = W_W'(next);
+          end
+          3: ;
+          default: begin
+            use_port[0] = 1'b1;
+            at[0] = W_W'(next);
+            use_port[PORT_B] = next + 1 < p_w;
+            at[PORT_B] = W_W'(next + 1);
+          end
+        endcase
+      end
+      for (int p = 0; p < STEPS; p++) begin
+        rd.rd_en[p] = use_port[p];
+        rd.rd_offset[p] = at[p];
+        if (use_port[p]) begin
+          next++;
+          in_flight++;
+        end
+      end
+      used.push_back(use_port);
+      offsets.push_back(at);
+      @(negedge clk);
+    end
+    rd.rd_en = '0;
+  endtask
 
   // Decoder-side consumer: wait, read the whole head frame, release it
   task automatic consume();
@@ -414,17 +525,8 @@ module rsc_rx_tb
       end
 
       if (!rec.loss) begin
-        for (int j = 0; j <= p_w + 1 && rst_n; j++) begin
-          if (j > 1) begin
-            if (!rd.rd_valid) fail("read data not valid two clocks after the request");
-            expect_parity(corrupted, j - 2);
-            for (int t = 0; t < S; t++) got[t*p_w+j-2] = rd.rd_llr[t];
-          end
-          rd.rd_en = (j < p_w);
-          rd.rd_offset = W_W'(j);
-          if (j <= p_w) @(negedge clk);
-        end
-        rd.rd_en = 1'b0;
+        if (STEPS > 1) read_two_ports(corrupted, got);
+        else read_one_port(corrupted, got);
       end
       if (!rst_n) continue;
       rd.rec_pop = 1'b1;
@@ -559,7 +661,7 @@ module rsc_rx_tb
       source_done[c] = 1'b0;
     end
     rd.rec_pop = 1'b0;
-    rd.rd_en = 1'b0;
+    rd.rd_en = '0;
     rd.rd_offset = '0;
     cfg.rx_enable = 1'b1;
     cfg.rx_slot_valid = 1'b1;
@@ -630,8 +732,11 @@ module rsc_rx_tb
     if (p_parity_record != 32'hFFFF_FFFF && parity_reads != 2)
       fail($sformatf("%0d reads with a parity error, expected 2", parity_reads));
     if (overflow_events != exp_overflow_events)
-      fail($sformatf("%0d overflow events, expected %0d starts of a hold-back", overflow_events,
-                     exp_overflow_events));
+      fail($sformatf(
+           "%0d overflow events, expected %0d starts of a hold-back",
+           overflow_events,
+           exp_overflow_events
+           ));
     if (p_trials != 0) begin
       good = trial_result();
       $display(
