@@ -51,6 +51,17 @@ export ADDITIONAL_TYP_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_LIB_DIR)/$(m)_ty
 export ADDITIONAL_FAST_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_LIB_DIR)/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_GDS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
 
+# Dual-port macro of the frame buffers and extrinsic arrays at two steps a clock. The platform
+# has no views of it, so they come from the PDK, whose liberty files give max_capacitance in pF.
+DUAL_PORT_MACROS = RM_IHPSG13_2P_1024x16_c2_bm_bist
+DUAL_PORT_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+export ADDITIONAL_LEFS += $(foreach m,$(DUAL_PORT_MACROS),$(DUAL_PORT_DIR)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS += $(foreach m,$(DUAL_PORT_MACROS),$(DUAL_PORT_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS += $(foreach m,$(DUAL_PORT_MACROS),$(DUAL_PORT_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach m,$(DUAL_PORT_MACROS),$(DUAL_PORT_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS += $(foreach m,$(DUAL_PORT_MACROS),$(DUAL_PORT_DIR)/gds/$(m).gds)
+
 # Sign-off corners
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(DESIGN_NAME)),0.2)
