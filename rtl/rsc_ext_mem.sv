@@ -31,26 +31,30 @@ module rsc_ext_mem
     logic [STEPS-1:0] rvalid;
     logic [STEPS-1:0][1:0] ram_parity_err;
 
+    logic merge;
+    logic [EXT_PAIR_W-1:0] merged_wdata;
+    logic [EXT_PAIR_W-1:0] merged_wmask;
+
+    // Merge two writes to one word into port A, because the macro has no conflict handling. The
+    // second step's lanes win where the masks overlap.
+    if (STEPS > 1) begin : g_merge
+      assign merge = req[0][b] && we[0][b] && req[1][b] && we[1][b] && addr[0][b] == addr[1][b];
+    end else begin : g_no_merge
+      assign merge = 1'b0;
+    end
+
+    assign merged_wdata = (wdata[0][b] & ~wmask[STEPS-1][b]) |
+        (wdata[STEPS-1][b] & wmask[STEPS-1][b]);
+    assign merged_wmask = wmask[0][b] | wmask[STEPS-1][b];
+
     // Take each step's access on its own port
     always_comb begin
       for (int p = 0; p < STEPS; p++) begin
-        ram_req[p]   = req[p][b];
+        ram_req[p]   = req[p][b] && !(merge && p > 0);
         ram_we[p]    = we[p][b];
         ram_addr[p]  = ADDR_W'(addr[p][b]);
-        ram_wdata[p] = wdata[p][b];
-        ram_wmask[p] = wmask[p][b];
-      end
-
-      // Merge two writes to one word into port A, because the macro has no conflict handling.
-      // The second step's lanes win where the masks overlap.
-      if (STEPS > 1) begin
-        if (req[0][b] && we[0][b] && req[STEPS-1][b] && we[STEPS-1][b] &&
-            addr[0][b] == addr[STEPS-1][b]) begin
-          ram_wdata[0] = (wdata[0][b] & ~wmask[STEPS-1][b]) |
-              (wdata[STEPS-1][b] & wmask[STEPS-1][b]);
-          ram_wmask[0] = wmask[0][b] | wmask[STEPS-1][b];
-          ram_req[STEPS-1] = 1'b0;
-        end
+        ram_wdata[p] = (merge && p == 0) ? merged_wdata : wdata[p][b];
+        ram_wmask[p] = (merge && p == 0) ? merged_wmask : wmask[p][b];
       end
     end
 
