@@ -15,7 +15,7 @@ module rsc_llr_store
   localparam int unsigned NUM_BUFFERS = 2;
   localparam int unsigned W_MAX = N_MAX / S;
 
-  // At two steps a clock every word holds two symbols, so both ports can read a bank
+  // Words of one symbol per step, each with its own parity bit, and one port per step
   localparam int unsigned WORDS = (W_MAX + STEPS - 1) / STEPS;
   localparam int unsigned ADDR_W = $clog2(WORDS);
   localparam int unsigned WORD_SHIFT = $clog2(STEPS);
