@@ -5,9 +5,10 @@ module rsc_ram_tb #(
     parameter int unsigned STEPS = 1
 );
 
-  // Single-port mappings, then at two steps a clock the dual-port ones and the extrinsic array
+  // Single-port mappings, then at two steps a clock the dual-port ones, the extrinsic array and
+  // the dual-port macro model
   localparam int unsigned SINGLE_ENVS = 7;
-  localparam int unsigned NUM_ENVS = (STEPS > 1) ? SINGLE_ENVS + 4 : SINGLE_ENVS;
+  localparam int unsigned NUM_ENVS = (STEPS > 1) ? SINGLE_ENVS + 5 : SINGLE_ENVS;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   logic clk;
@@ -160,6 +161,13 @@ module rsc_ram_tb #(
         .seed  (seed + 10),
         .done  (done[10]),
         .errors(errors[10])
+    );
+
+    rsc_sram_2p_env u_model_conflicts (
+        .clk   (clk),
+        .seed  (seed + 11),
+        .done  (done[11]),
+        .errors(errors[11])
     );
   end
 
