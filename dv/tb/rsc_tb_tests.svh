@@ -1359,6 +1359,7 @@ endtask
 `include "rsc_tb_spec_tests.svh"
 `include "rsc_tb_iface_tests.svh"
 `include "rsc_tb_map_tests.svh"
+`include "rsc_tb_steps_tests.svh"
 
 // Call each test from its own class method. Verilator inlines a module task into its caller but keeps a class
 // method as a C++ function of its own, so the tests do not all land in the function of the main initial block.
@@ -1542,6 +1543,14 @@ class test_runner;
   task run_stat_counters();
     test_stat_counters();
   endtask
+
+  task run_steps_recovery();
+    test_steps_recovery();
+  endtask
+
+  task run_steps_throughput();
+    test_steps_throughput();
+  endtask
 endclass
 
 task automatic run_test(string name);
@@ -1593,6 +1602,8 @@ task automatic run_test(string name);
     "ring_resize": runner.run_ring_resize();
     "ring_setup_busy": runner.run_ring_setup_busy();
     "stat_counters": runner.run_stat_counters();
+    "steps_recovery": runner.run_steps_recovery();
+    "steps_throughput": runner.run_steps_throughput();
     default: fail($sformatf("unknown test %s", name));
   endcase
   check_map_jobs();

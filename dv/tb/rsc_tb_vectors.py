@@ -62,6 +62,22 @@ CASES = {
                           algorithm=2),
 }
 
+# Two steps a clock, large build: every K of rate 1/2 whose W = N/8 is odd and below 32, such a K at the other rates
+# and with the general inner code, each rate at an odd W over exact iterations, and K = 8192 at rate 1/2
+CASES.update({"steps_k%d" % k: dict(k=k, rate="1/2", crc=16, jobs=3, max_iter=6, stop=3, ebn0=2.5)
+              for k in range(64, 121, 8)})
+CASES.update({
+    "steps_k65_2_3": dict(k=65, rate="2/3", crc=16, jobs=3, max_iter=6, stop=3, ebn0=3.5),
+    "steps_k74_3_4": dict(k=74, rate="3/4", crc=16, jobs=3, max_iter=6, stop=3, ebn0=4.0, outer="rsc_1_5_7"),
+    "steps_k66_4_5": dict(k=66, rate="4/5", crc=16, jobs=3, max_iter=6, stop=3, ebn0=4.5),
+    "steps_k72_gen": dict(k=72, rate="1/2", crc=16, jobs=3, max_iter=6, stop=3, ebn0=9.0, inner="rec_4_n"),
+    "steps_rate_1_2": dict(k=1944, rate="1/2", crc=24, jobs=2, max_iter=4, stop=0, ebn0=1.8),
+    "steps_rate_2_3": dict(k=1921, rate="2/3", crc=24, jobs=2, max_iter=4, stop=0, ebn0=2.6),
+    "steps_rate_3_4": dict(k=1910, rate="3/4", crc=24, jobs=2, max_iter=4, stop=0, ebn0=3.2, outer="rsc_1_5_7"),
+    "steps_rate_4_5": dict(k=1909, rate="4/5", crc=24, jobs=2, max_iter=4, stop=0, ebn0=3.6),
+    "largest_k_1_2": dict(k=8192, rate="1/2", crc=32, jobs=1, max_iter=4, stop=0, ebn0=1.6),
+})
+
 
 def say(text):
     print(text, flush=True)
