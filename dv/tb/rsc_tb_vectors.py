@@ -67,14 +67,17 @@ CASES = {
 CASES.update({"steps_k%d" % k: dict(k=k, rate="1/2", crc=16, jobs=3, max_iter=6, stop=3, ebn0=2.5)
               for k in range(64, 121, 8)})
 CASES.update({
-    "steps_k65_2_3": dict(k=65, rate="2/3", crc=16, jobs=3, max_iter=6, stop=3, ebn0=3.5),
-    "steps_k74_3_4": dict(k=74, rate="3/4", crc=16, jobs=3, max_iter=6, stop=3, ebn0=4.0, outer="rsc_1_5_7"),
-    "steps_k66_4_5": dict(k=66, rate="4/5", crc=16, jobs=3, max_iter=6, stop=3, ebn0=4.5),
+    "steps_k65_2_3": dict(k=65, rate="2/3", crc=16, jobs=3, max_iter=6, stop=3, ebn0=3.5, tail=2),
+    "steps_k74_3_4": dict(k=74, rate="3/4", crc=16, jobs=3, max_iter=6, stop=3, ebn0=4.0, outer="rsc_1_5_7", tail=2),
+    "steps_k66_4_5": dict(k=66, rate="4/5", crc=16, jobs=3, max_iter=6, stop=3, ebn0=4.5, tail=2),
     "steps_k72_gen": dict(k=72, rate="1/2", crc=16, jobs=3, max_iter=6, stop=3, ebn0=9.0, inner="rec_4_n"),
     "steps_rate_1_2": dict(k=1944, rate="1/2", crc=24, jobs=2, max_iter=4, stop=0, ebn0=1.8),
     "steps_rate_2_3": dict(k=1921, rate="2/3", crc=24, jobs=2, max_iter=4, stop=0, ebn0=2.6),
     "steps_rate_3_4": dict(k=1910, rate="3/4", crc=24, jobs=2, max_iter=4, stop=0, ebn0=3.2, outer="rsc_1_5_7"),
     "steps_rate_4_5": dict(k=1909, rate="4/5", crc=24, jobs=2, max_iter=4, stop=0, ebn0=3.6),
+    # Strong symbols over exact iterations, so path metrics and differences reach the clip
+    "steps_strong_k64": dict(k=64, rate="1/2", crc=16, jobs=3, max_iter=4, stop=0, ebn0=8.0),
+    "steps_strong_k1000": dict(k=1000, rate="1/2", crc=16, jobs=2, max_iter=4, stop=0, ebn0=6.0),
     "largest_k_1_2": dict(k=8192, rate="1/2", crc=32, jobs=1, max_iter=4, stop=0, ebn0=1.6),
 })
 
@@ -112,8 +115,8 @@ def main():
     rate = (slot.k - crc_len) / slot.n
     jobs = spec["jobs"]
     preamble = 2
-    # One more frame after the jobs, whose marker closes the last job frame
-    total = preamble + jobs + 1
+    # Frames after the jobs, whose symbols carry the last job frame's closing marker through the synchronizer
+    total = preamble + jobs + spec.get("tail", 1)
     say("vectors: %s, K %d N %d S %d, algorithm %d, %d job frames after %d preamble frames, Eb/N0 %.1f dB" %
         (args.case, slot.k, slot.n, engines, algorithm, jobs, preamble, ebn0))
 
