@@ -117,7 +117,7 @@ task automatic test_steps_recovery();
   steps_abort(1'b1, 0);
   steps_abort(1'b1, 2);
 
-  // Bus error while the inner half runs
+  // Bus error in the decision pass
   steps_write_error();
 
   // Frame buffer, E_o2i and E_i2o reads inside their halves
