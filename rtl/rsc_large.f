@@ -28,6 +28,8 @@ rtl/rsc_outer_gearbox.sv
 rtl/rsc_outer_reader.sv
 rtl/rsc_htu.sv
 rtl/rsc_min_tree.sv
+rtl/rsc_acs.sv
+rtl/rsc_acs_radix4.sv
 rtl/rsc_metric_manager.sv
 rtl/rsc_output_calc.sv
 rtl/rsc_rtu.sv
