@@ -1,0 +1,1 @@
+dv/siso/rsc_metric_tb.sv
