@@ -1,1 +1,2 @@
+dv/siso/rsc_metric_radix4_chk.sv
 dv/siso/rsc_metric_tb.sv

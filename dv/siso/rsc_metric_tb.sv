@@ -94,6 +94,72 @@ module rsc_metric_tb
       .read_state      (read_state)
   );
 
+  // Check the normalization of the loop, the first step and the stored metrics
+  pm_t [M_MAX-1:0] check_stored;
+  pm_t check_pending;
+  pm_t check_minimum;
+  logic check_pair;
+  pm_t [M_MAX-1:0] check_first_survivor;
+  pm_t check_first_mu;
+  pm_t [M_MAX-1:0] check_intermediate;
+  logic [M_MAX-1:0][1:0][1:0][PM_W+1:0] check_path;
+  logic [M_MAX-1:0][1:0][1:0] check_below;
+  pm_t [M_MAX-1:0][1:0][1:0] check_value;
+  logic [M_MAX-1:0][PM_W+1:0] check_base;
+
+  if (STEPS == 1) begin : g_check_radix2
+    assign check_stored = u_dut.metric;
+    assign check_pending = '0;
+    assign check_minimum = u_dut.g_radix2.tree_minimum;
+    assign check_pair = 1'b0;
+    assign check_first_survivor = '0;
+    assign check_first_mu = '0;
+    assign check_intermediate = '0;
+    assign check_path = '0;
+    assign check_below = '0;
+    assign check_value = '0;
+    assign check_base = '0;
+  end else begin : g_check_radix4
+    assign check_stored = u_dut.g_radix4.stored;
+    assign check_pending = u_dut.g_radix4.pending;
+    assign check_minimum = u_dut.g_radix4.minimum;
+    assign check_pair = !u_dut.g_radix4.loop_single;
+    assign check_first_survivor = u_dut.g_radix4.first_next;
+    assign check_first_mu = u_dut.g_radix4.loop_mu;
+    assign check_intermediate = u_dut.g_radix4.intermediate;
+    for (genvar q = 0; q < M_MAX; q++) begin : g_state
+      assign check_path[q]  = u_dut.g_radix4.g_loop[q].u_acs.path;
+      assign check_below[q] = u_dut.g_radix4.g_loop[q].u_acs.below;
+      assign check_value[q] = u_dut.g_radix4.g_loop[q].u_acs.value;
+      assign check_base[q]  = u_dut.g_radix4.g_loop[q].u_acs.base;
+    end
+  end
+
+  rsc_metric_radix4_chk #(
+      .STEPS(STEPS)
+  ) u_normalization_chk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .active        (u_dut.active),
+      .cost_valid    (u_dut.cost_valid),
+      .acs_valid     (u_dut.acs_valid),
+      .survivor      (u_dut.survivor),
+      .next_metric   (u_dut.next_metric),
+      .mu            (u_dut.mu),
+      .stored        (check_stored),
+      .pending       (check_pending),
+      .minimum       (check_minimum),
+      .metric        (u_dut.metric),
+      .pair          (check_pair),
+      .first_survivor(check_first_survivor),
+      .first_mu      (check_first_mu),
+      .intermediate  (check_intermediate),
+      .path          (check_path),
+      .below         (check_below),
+      .value         (check_value),
+      .base          (check_base)
+  );
+
   // Clock and watchdog
   initial begin
     clk = 1'b0;
