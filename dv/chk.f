@@ -11,6 +11,7 @@ dv/rx/rsc_frame_sync_chk.sv
 dv/rx/rsc_ingress_chk.sv
 dv/rx/rsc_llr_store_chk.sv
 dv/siso/rsc_metric_manager_chk.sv
+dv/siso/rsc_metric_radix4_chk.sv
 dv/siso/rsc_siso_chk.sv
 dv/map/rsc_map_engine_chk.sv
 dv/map/rsc_map_llr_chk.sv
