@@ -194,6 +194,8 @@ module rsc_metric_tb
   int clipped_losers = 0;
   int start_clips = 0;
   int restarts_second = 0;
+  int starts_second_only = 0;
+  int known_starts_second = 0;
   int singles_second = 0;
   int singles_first = 0;
   int pairs = 0;
@@ -467,6 +469,7 @@ module rsc_metric_tb
           valid[STEPS-1] = 1'b1;
           pairs++;
           if (steps[index+1].first) restarts_second++;
+          if (steps[index+1].first && steps[index+1].known) known_starts_second++;
           if (steps[index+1].last) ends_second++;
           reference_step(steps[index], 1'b0, best);
           reference_step(steps[index+1], 1'b1, best);
@@ -477,6 +480,8 @@ module rsc_metric_tb
           valid[on_second] = 1'b1;
           if (on_second) singles_second++;
           else singles_first++;
+          if (on_second && steps[index].first) starts_second_only++;
+          if (on_second && steps[index].first && steps[index].known) known_starts_second++;
           if (steps[index].last) begin
             if (on_second) ends_second++;
             else ends_first++;
@@ -742,6 +747,9 @@ module rsc_metric_tb
     $display(
         "rsc_metric_tb: clocks of two steps %0d, first only %0d, second only %0d, second starting a window %0d",
         pairs, singles_first, singles_second, restarts_second);
+    $display(
+        "rsc_metric_tb: windows started by a second-only clock %0d, known starts on the second position %0d",
+        starts_second_only, known_starts_second);
     $display("rsc_metric_tb: trellis ends on the first position %0d, on the second %0d",
              ends_first, ends_second);
     $display("rsc_metric_tb: ties on the first position %0d, on the second %0d", ties_first,
