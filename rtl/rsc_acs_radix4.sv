@@ -58,7 +58,8 @@ module rsc_acs_radix4
     return path[a>>1][a&1] < path[b>>1][b&1] && below[a>>1][a&1];
   endfunction
 
-  // Select the survivor, the lower edge of the second step on a tie
+  // Select the survivor, the lower edge of the second step on a tie. The first step's tie
+  // changes neither the survivor's value nor this decision, so only its own compare needs it.
   logic [1:0] pick;
   logic second_less;
   logic first_less;
