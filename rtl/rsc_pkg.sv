@@ -152,6 +152,31 @@ package rsc_pkg;
     return bit_cost(label[1], llr_a) + bit_cost(label[0], llr_b);
   endfunction
 
+  // Extrinsic of a soft value against its prior, scaled in sixteenths, rounded and clipped
+  localparam int unsigned EXTRINSIC_DIFF_W = MAP_LLR_W + 1;
+  localparam int unsigned EXTRINSIC_PRODUCT_W = EXTRINSIC_DIFF_W + SCALE_W + 1;
+
+  typedef logic signed [MAP_LLR_W-1:0] soft_llr_t;
+  typedef logic signed [EXTRINSIC_DIFF_W-1:0] extrinsic_diff_t;
+  typedef logic signed [EXTRINSIC_PRODUCT_W-1:0] extrinsic_product_t;
+
+  function automatic llr_t scaled_extrinsic(soft_llr_t soft_value, llr_t prior,
+                                            logic [SCALE_W-1:0] scale);
+    extrinsic_diff_t diff;
+    extrinsic_product_t product;
+    extrinsic_product_t rounded;
+
+    diff = extrinsic_diff_t'(soft_value) - extrinsic_diff_t'(prior);
+    product = extrinsic_product_t'(diff) * extrinsic_product_t'({1'b0, scale});
+    rounded = (product + extrinsic_product_t'(SCALE_ONE / 2)) >>> $clog2(SCALE_ONE);
+    if (rounded > extrinsic_product_t'(LLR_MAX)) begin
+      return llr_t'(LLR_MAX);
+    end else if (rounded < -extrinsic_product_t'(LLR_MAX)) begin
+      return llr_t'(-LLR_MAX);
+    end
+    return llr_t'(rounded);
+  endfunction
+
   // Successor i of state p in a trellis of the given memory
   function automatic int unsigned succ(int unsigned p, int unsigned i, int unsigned memory);
     return ((p << 1) | i) & ((1 << memory) - 1);

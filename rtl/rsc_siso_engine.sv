@@ -2,7 +2,9 @@
 
 module rsc_siso_engine
   import rsc_pkg::*;
-(
+#(
+    parameter int unsigned STEPS = 1
+) (
     input logic clk,
     input logic rst_n,
     rsc_siso_if.engine siso
@@ -15,11 +17,11 @@ module rsc_siso_engine
   } step_info_t;
 
   // Run only on steps and flush clocks, so the stream end and a kill need no action
-  logic unused_end;
+  logic [STEPS-1:0] unused_end;
   logic unused_kill;
-  assign unused_end = siso.in_end;
+  assign unused_end  = siso.in_end;
   assign unused_kill = siso.kill;
-  assign siso.busy = 1'b0;
+  assign siso.busy   = 1'b0;
 
   // Register the half configuration
   siso_mode_e mode;
@@ -41,42 +43,57 @@ module rsc_siso_engine
   end
 
   // Register the step input
-  logic step_valid;
-  logic step_first;
-  logic step_known_start;
-  logic step_last;
+  logic [STEPS-1:0] step_valid;
+  logic [STEPS-1:0] step_first;
+  logic [STEPS-1:0] step_known_start;
+  logic [STEPS-1:0] step_last;
   logic step_flush;
-  step_info_t step_info;
+  step_info_t [STEPS-1:0] step_info;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_valid <= 1'b0;
-      step_first <= 1'b0;
-      step_known_start <= 1'b0;
-      step_last <= 1'b0;
+      step_valid <= '0;
+      step_first <= '0;
+      step_known_start <= '0;
+      step_last <= '0;
       step_flush <= 1'b0;
     end else begin
       step_valid <= siso.in_valid;
-      step_first <= siso.in_valid && siso.in_first;
-      step_known_start <= siso.in_valid && siso.in_known_start;
-      step_last <= siso.in_valid && siso.in_last;
-      step_flush <= !siso.in_valid && siso.in_flush;
+      step_first <= siso.in_valid & siso.in_first;
+      step_known_start <= siso.in_valid & siso.in_known_start;
+      step_last <= siso.in_valid & siso.in_last;
+      step_flush <= !(|siso.in_valid) && siso.in_flush;
     end
   end
 
   always_ff @(posedge clk) begin
-    step_info <= '{tag: siso.in_tag, prior_a: siso.in_llr_a, prior_b: siso.in_llr_b};
+    for (int s = 0; s < STEPS; s++) begin
+      step_info[s] <= '{
+          tag: siso.in_tag[s],
+          prior_a: siso.in_llr_a[s],
+          prior_b: siso.in_llr_b[s]
+      };
+    end
   end
 
-  // Compute metrics, decisions and the best state
-  logic xchg_step;
-  logic xchg_flush;
-  logic xchg_first;
-  logic xchg_valid;
-  logic [M_MAX-1:0] xchg_win;
-  rel_t [M_MAX-1:0] xchg_delta;
-  logic read_valid;
-  state_t read_state;
+  // Compute metrics, decisions and the best state of every step
+  llr_t [STEPS-1:0] step_llr_a;
+  llr_t [STEPS-1:0] step_llr_b;
+  logic [STEPS-1:0] xchg_step;
+  logic [STEPS-1:0] xchg_flush;
+  logic [STEPS-1:0] xchg_first;
+  logic [STEPS-1:0] xchg_valid;
+  logic [STEPS-1:0][M_MAX-1:0] xchg_win;
+  rel_t [STEPS-1:0][M_MAX-1:0] xchg_delta;
+  logic [STEPS-1:0] read_valid;
+  state_t [STEPS-1:0] read_state;
+
+  always_comb begin
+    for (int s = 0; s < STEPS; s++) begin
+      step_llr_a[s] = step_info[s].prior_a;
+      step_llr_b[s] = step_info[s].prior_b;
+    end
+  end
 
   rsc_metric_manager u_metric_manager (
       .clk             (clk),
@@ -91,8 +108,8 @@ module rsc_siso_engine
       .step_known_start(step_known_start),
       .step_last       (step_last),
       .step_flush      (step_flush),
-      .step_llr_a      (step_info.prior_a),
-      .step_llr_b      (step_info.prior_b),
+      .step_llr_a      (step_llr_a),
+      .step_llr_b      (step_llr_b),
       .xchg_step       (xchg_step),
       .xchg_flush      (xchg_flush),
       .xchg_first      (xchg_first),
@@ -102,19 +119,21 @@ module rsc_siso_engine
       .read_state      (read_state)
   );
 
-  assign xchg_valid = xchg_step || xchg_flush;
+  assign xchg_valid = xchg_step | xchg_flush;
 
   // Exchange decisions and reliabilities. The exchange takes the registered decisions and
   // differences one clock behind the ACS, which keeps its muxes out of the ACS loop.
-  logic [M_MAX-1:0][TB_DEPTH-1:0] differ_r0;
-  logic [M_MAX-1:0][TB_DEPTH-1:0] differ_r1;
-  logic [M_MAX-1:0] exit_hm;
-  logic [M_MAX-1:0] exit_hc1;
-  logic [M_MAX-1:0] exit_hc0;
-  rel_t [M_MAX-1:0] exit_r0;
-  rel_t [M_MAX-1:0] exit_r1;
+  logic [STEPS-1:0][M_MAX-1:0][TB_DEPTH-1:0] differ_r0;
+  logic [STEPS-1:0][M_MAX-1:0][TB_DEPTH-1:0] differ_r1;
+  logic [STEPS-1:0][M_MAX-1:0] exit_hm;
+  logic [STEPS-1:0][M_MAX-1:0] exit_hc1;
+  logic [STEPS-1:0][M_MAX-1:0] exit_hc0;
+  rel_t [STEPS-1:0][M_MAX-1:0] exit_r0;
+  rel_t [STEPS-1:0][M_MAX-1:0] exit_r1;
 
-  rsc_htu u_htu (
+  rsc_htu #(
+      .STEPS(STEPS)
+  ) u_htu (
       .clk       (clk),
       .mode      (mode),
       .nu        (nu),
@@ -129,7 +148,9 @@ module rsc_siso_engine
       .exit_hc0  (exit_hc0)
   );
 
-  rsc_rtu u_rtu (
+  rsc_rtu #(
+      .STEPS(STEPS)
+  ) u_rtu (
       .clk       (clk),
       .mode      (mode),
       .rule      (rule),
@@ -143,49 +164,114 @@ module rsc_siso_engine
       .exit_r1   (exit_r1)
   );
 
-  // Carry the tag and priors to the exchange stage
-  step_info_t cost_info;
-  step_info_t acs_info;
+  // Carry the tags and priors to the exchange stage
+  step_info_t [STEPS-1:0] cost_info;
+  step_info_t [STEPS-1:0] acs_info;
 
   always_ff @(posedge clk) begin
     cost_info <= step_info;
     acs_info  <= cost_info;
   end
 
-  // Delay the tags and priors beside the exchange
+  // Delay the tags and priors beside the exchange, moving by the updates of the clock
   logic [TB_DEPTH-1:0] held;
   step_info_t [TB_DEPTH-1:0] info_line;
+
+  for (genvar s = 0; s < STEPS; s++) begin : g_line
+    logic [TB_DEPTH-1:0] held_in;
+    logic [TB_DEPTH-1:0] held_out;
+    step_info_t [TB_DEPTH-1:0] info_in;
+    step_info_t [TB_DEPTH-1:0] info_out;
+
+    if (s == 0) begin : g_registered
+      assign held_in = held;
+      assign info_in = info_line;
+    end else begin : g_chained
+      assign held_in = g_line[s-1].held_out;
+      assign info_in = g_line[s-1].info_out;
+    end
+
+    always_comb begin
+      held_out = held_in;
+      info_out = info_in;
+      if (xchg_valid[s]) begin
+        held_out = {xchg_first[s] ? '0 : held_in[TB_DEPTH-2:0], xchg_step[s]};
+        info_out = {info_in[TB_DEPTH-2:0], acs_info[s]};
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= '0;
-    end else if (xchg_valid) begin
-      held <= {xchg_first ? '0 : held[TB_DEPTH-2:0], xchg_step};
+    end else if (|xchg_valid) begin
+      held <= g_line[STEPS-1].held_out;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (xchg_valid) begin
-      info_line <= {info_line[TB_DEPTH-2:0], acs_info};
+    if (|xchg_valid) begin
+      info_line <= g_line[STEPS-1].info_out;
     end
   end
 
-  // Deliver the exit stage
-  rsc_output_calc u_output_calc (
+  // Hold the oldest entry as every earlier update of the clock left it
+  logic [STEPS-1:0] exit_held;
+  step_info_t [STEPS-1:0] exit_info;
+
+  for (genvar s = 0; s < STEPS; s++) begin : g_exit
+    if (s == STEPS - 1) begin : g_last
+      assign exit_held[s] = held[TB_DEPTH-1];
+      assign exit_info[s] = info_line[TB_DEPTH-1];
+    end else begin : g_earlier
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          exit_held[s] <= 1'b0;
+        end else if (xchg_valid[s]) begin
+          exit_held[s] <= g_line[s].held_out[TB_DEPTH-1];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (xchg_valid[s]) begin
+          exit_info[s] <= g_line[s].info_out[TB_DEPTH-1];
+        end
+      end
+    end
+  end
+
+  // Deliver the exit stage of every step
+  logic [STEPS-1:0] deliver;
+  logic [STEPS-1:0][SISO_TAG_W-1:0] read_tag;
+  llr_t [STEPS-1:0] read_prior_a;
+  llr_t [STEPS-1:0] read_prior_b;
+
+  always_comb begin
+    for (int s = 0; s < STEPS; s++) begin
+      deliver[s] = read_valid[s] && exit_held[s];
+      read_tag[s] = exit_info[s].tag;
+      read_prior_a[s] = exit_info[s].prior_a;
+      read_prior_b[s] = exit_info[s].prior_b;
+    end
+  end
+
+  rsc_output_calc #(
+      .STEPS(STEPS)
+  ) u_output_calc (
       .clk         (clk),
       .rst_n       (rst_n),
       .mode        (mode),
       .scale       (scale),
-      .read_valid  (read_valid && held[TB_DEPTH-1]),
+      .read_valid  (deliver),
       .read_state  (read_state),
       .exit_hm     (exit_hm),
       .exit_hc1    (exit_hc1),
       .exit_hc0    (exit_hc0),
       .exit_r0     (exit_r0),
       .exit_r1     (exit_r1),
-      .read_tag    (info_line[TB_DEPTH-1].tag),
-      .read_prior_a(info_line[TB_DEPTH-1].prior_a),
-      .read_prior_b(info_line[TB_DEPTH-1].prior_b),
+      .read_tag    (read_tag),
+      .read_prior_a(read_prior_a),
+      .read_prior_b(read_prior_b),
       .out_valid   (siso.out_valid),
       .out_tag     (siso.out_tag),
       .out_hard_m  (siso.out_hard_m),

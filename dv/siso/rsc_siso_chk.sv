@@ -2,23 +2,25 @@
 
 module rsc_siso_chk
   import rsc_pkg::*;
-(
+#(
+    parameter int unsigned STEPS = 1
+) (
     input logic clk,
     input logic rst_n,
     input siso_mode_e mode,
     input rel_rule_e rule,
     input logic [SCALE_W-1:0] scale,
     input trellis_t trellis,
-    input logic in_valid,
-    input logic in_first,
-    input logic in_known_start,
-    input logic in_last,
+    input logic [STEPS-1:0] in_valid,
+    input logic [STEPS-1:0] in_first,
+    input logic [STEPS-1:0] in_known_start,
+    input logic [STEPS-1:0] in_last,
     input logic in_flush,
-    input llr_t in_llr_a,
-    input llr_t in_llr_b,
-    input logic [SISO_TAG_W-1:0] in_tag,
-    input logic out_valid,
-    input logic [SISO_TAG_W-1:0] out_tag
+    input llr_t [STEPS-1:0] in_llr_a,
+    input llr_t [STEPS-1:0] in_llr_b,
+    input logic [STEPS-1:0][SISO_TAG_W-1:0] in_tag,
+    input logic [STEPS-1:0] out_valid,
+    input logic [STEPS-1:0][SISO_TAG_W-1:0] out_tag
 );
 
   localparam int unsigned LATENCY = 6;
@@ -31,78 +33,116 @@ module rsc_siso_chk
   // Check the step flags
   a_flags_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !in_valid |-> !in_first && !in_known_start && !in_last)
-  else $error("step flag without in_valid");
+    (~in_valid & (in_first | in_known_start | in_last)) == '0)
+  else $error("step flag without its in_valid");
 
   a_flush_while_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flush |-> !in_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) in_flush |-> in_valid == '0)
   else $error("in_flush together with in_valid");
 
-  a_llr_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> in_llr_a != LLR_NEVER && in_llr_b != LLR_NEVER)
-  else $error("LLR of -32 at the engine input");
+  for (genvar s = 0; s < STEPS; s++) begin : g_step
+    a_llr_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid[s] |-> in_llr_a[s] != LLR_NEVER && in_llr_b[s] != LLR_NEVER)
+    else $error("LLR of -32 at the engine input of step %0d", s);
+  end
+
+  // Take the steps of a clock in order
+  logic window_open;
+  logic open_after;
+  logic outside_window;
+  logic lead_first;
+
+  always_comb begin
+    open_after = window_open;
+    outside_window = 1'b0;
+    lead_first = 1'b0;
+    for (int s = STEPS - 1; s >= 0; s--) begin
+      if (in_valid[s]) begin
+        lead_first = in_first[s];
+      end
+    end
+    for (int s = 0; s < STEPS; s++) begin
+      if (in_valid[s]) begin
+        outside_window |= !open_after && !in_first[s];
+        open_after = !in_last[s];
+      end
+    end
+  end
 
   // Track the open window and configuration changes
-  logic window_open;
   logic config_dirty;
   logic [LATENCY-1:0] in_flight;
+  logic [LATENCY-1:0][STEPS-1:0] slot_flight;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_open <= 1'b0;
       config_dirty <= 1'b0;
       in_flight <= '0;
+      slot_flight <= '0;
     end else begin
-      in_flight <= {in_flight[LATENCY-2:0], in_valid || in_flush};
-      if (in_valid) begin
-        window_open  <= !in_last;
+      in_flight   <= {in_flight[LATENCY-2:0], |in_valid || in_flush};
+      slot_flight <= {slot_flight[LATENCY-2:0], in_valid | {STEPS{in_flush}}};
+      window_open <= open_after;
+      if (|in_valid) begin
         config_dirty <= 1'b0;
       end
-      if ($changed({mode, rule, scale, trellis}) && !(in_valid && in_first)) begin
+      if ($changed({mode, rule, scale, trellis}) && !(|in_valid && lead_first)) begin
         config_dirty <= 1'b1;
       end
     end
   end
 
   a_window_start :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !window_open |-> in_first)
+  assert property (@(posedge clk) disable iff (!rst_n) !outside_window)
   else $error("step outside a window without in_first");
 
   // The output stage reads the configuration five clocks after a step or flush clock
   a_config_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       {mode, rule, scale, trellis}
-  ) |-> in_flight[LATENCY-2:0] == '0 && !in_flush && (!in_valid || in_first))
+  ) |-> in_flight[LATENCY-2:0] == '0 && !in_flush && (in_valid == '0 || lead_first))
   else $error("configuration changed while the engine was busy");
 
   a_config_new_window :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && config_dirty |-> in_first)
+  assert property (@(posedge clk) disable iff (!rst_n) |in_valid && config_dirty |-> lead_first)
   else $error("configuration changed inside a window");
 
-  // Predict the deliveries from the step history
+  // Predict the deliveries from the step history, one per step slot
   logic [COUNT_W-1:0] window_steps;
   logic [STAGE_W-1:0] flush_stage;
   tag_t [TB_DEPTH-1:0] history;
-  logic expect_valid;
-  tag_t expect_tag;
-  logic [LATENCY-1:0] expect_line;
-  tag_t [LATENCY-1:0] expect_tag_line;
-  logic [COUNT_W-1:0] steps_after;
-
-  assign steps_after = in_first ? COUNT_W'(1)
-                     : (window_steps == COUNT_W'(TB_DEPTH)) ? window_steps
-                     : window_steps + COUNT_W'(1);
+  logic [COUNT_W-1:0] steps_next;
+  logic [STAGE_W-1:0] stage_next;
+  tag_t [TB_DEPTH-1:0] history_next;
+  logic [STEPS-1:0] expect_valid;
+  tag_t [STEPS-1:0] expect_tag;
+  logic [LATENCY-1:0][STEPS-1:0] expect_line;
+  tag_t [LATENCY-1:0][STEPS-1:0] expect_tag_line;
 
   always_comb begin
-    expect_valid = 1'b0;
+    steps_next   = window_steps;
+    stage_next   = flush_stage;
+    history_next = history;
+    expect_valid = '0;
     expect_tag   = '0;
-    if (in_valid) begin
-      expect_valid = steps_after == COUNT_W'(TB_DEPTH);
-      expect_tag   = (TB_DEPTH > 1) ? history[TB_DEPTH-2] : in_tag;
-    end else if (in_flush && flush_stage != '0) begin
-      expect_valid = 32'(window_steps) >= 32'(flush_stage);
-      expect_tag   = history[flush_stage-STAGE_W'(1)];
+    for (int s = 0; s < STEPS; s++) begin
+      if (in_valid[s]) begin
+        if (in_first[s]) begin
+          steps_next = COUNT_W'(1);
+        end else if (steps_next != COUNT_W'(TB_DEPTH)) begin
+          steps_next = steps_next + COUNT_W'(1);
+        end
+        expect_valid[s] = steps_next == COUNT_W'(TB_DEPTH);
+        expect_tag[s] = history_next[TB_DEPTH-2];
+        stage_next = in_last[s] ? STAGE_W'(TB_DEPTH - 1) : '0;
+        history_next = {history_next[TB_DEPTH-2:0], in_tag[s]};
+      end else if (in_flush && stage_next != '0) begin
+        expect_valid[s] = 32'(steps_next) >= 32'(stage_next);
+        expect_tag[s] = history_next[stage_next-STAGE_W'(1)];
+        stage_next = stage_next - STAGE_W'(1);
+      end
     end
   end
 
@@ -112,39 +152,43 @@ module rsc_siso_chk
       flush_stage  <= '0;
       expect_line  <= '0;
     end else begin
-      expect_line <= {expect_line[LATENCY-2:0], expect_valid};
-      if (in_valid) begin
-        window_steps <= steps_after;
-        flush_stage  <= in_last ? STAGE_W'(TB_DEPTH - 1) : '0;
-      end else if (in_flush && flush_stage != '0) begin
-        flush_stage <= flush_stage - STAGE_W'(1);
-      end
+      window_steps <= steps_next;
+      flush_stage  <= stage_next;
+      expect_line  <= {expect_line[LATENCY-2:0], expect_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     expect_tag_line <= {expect_tag_line[LATENCY-2:0], expect_tag};
-    if (in_valid) begin
-      history <= {history[TB_DEPTH-2:0], in_tag};
-    end
+    history <= history_next;
   end
 
   a_delivery :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == expect_line[LATENCY-1])
-  else $error("out_valid %0b where %0b was expected", out_valid, expect_line[LATENCY-1]);
+  else $error("out_valid %b where %b was expected", out_valid, expect_line[LATENCY-1]);
 
-  a_delivery_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> out_tag == expect_tag_line[LATENCY-1])
-  else $error("out_tag %0h where %0h was expected", out_tag, expect_tag_line[LATENCY-1]);
+  for (genvar s = 0; s < STEPS; s++) begin : g_result
+    a_delivery_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid[s] |-> out_tag[s] == expect_tag_line[LATENCY-1][s])
+    else
+      $error(
+          "out_tag %0h of result %0d where %0h was expected",
+          out_tag[s],
+          s,
+          expect_tag_line[LATENCY-1][s]
+      );
 
-  a_no_idle_output :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> in_flight[LATENCY-1])
-  else $error("output without a step or flush clock");
+    a_no_idle_output :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid[s] |-> slot_flight[LATENCY-1][s])
+    else $error("result %0d without its step or a flush clock", s);
+  end
 
 endmodule
 
-bind rsc_siso_engine rsc_siso_chk u_siso_chk (
+bind rsc_siso_engine rsc_siso_chk #(
+    .STEPS(STEPS)
+) u_siso_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .mode          (siso.mode),

@@ -43,9 +43,11 @@ module rsc_siso_tb
 
   logic clk;
   logic rst_n;
-  rsc_siso_if siso ();
+  rsc_siso_if #(.STEPS(STEPS)) siso ();
 
-  rsc_siso_engine u_dut (
+  rsc_siso_engine #(
+      .STEPS(STEPS)
+  ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
       .siso (siso)
@@ -84,35 +86,44 @@ module rsc_siso_tb
   int mismatches = 0;
   int errors = 0;
 
-  // Compare every delivered step in order
+  // Clock kinds of the packed stream
+  int full_clocks = 0;
+  int first_only_clocks = 0;
+  int second_only_starts = 0;
+  int second_only_middles = 0;
+  int second_only_ends = 0;
+
+  // Compare every delivered step in order, result 0 of a clock before result 1
   always @(posedge clk) begin
-    if (rst_n && siso.out_valid && smoke) begin
-      received++;
-    end else if (rst_n && siso.out_valid) begin
-      result_t want;
-      result_t got;
-      got.step = int'(siso.out_tag);
-      got.hm = int'(siso.out_hard_m);
-      got.hc1 = int'(siso.out_hard_c[0][1]);
-      got.hc0 = int'(siso.out_hard_c[0][0]);
-      got.ext_a = int'(siso.out_ext_a);
-      got.ext_b = int'(siso.out_ext_b);
-      received++;
-      if (expected.size() == 0) begin
-        mismatches++;
-        if (mismatches <= MAX_REPORTS) begin
-          $display("mismatch: unexpected output for step %0d", got.step);
-        end
-      end else begin
-        want = expected.pop_front();
-        if (got.step != want.step || got.hm != want.hm || got.hc1 != want.hc1 ||
-            got.hc0 != want.hc0 || got.ext_a != want.ext_a || got.ext_b != want.ext_b) begin
+    for (int s = 0; s < STEPS; s++) begin
+      if (rst_n && siso.out_valid[s] && smoke) begin
+        received++;
+      end else if (rst_n && siso.out_valid[s]) begin
+        result_t want;
+        result_t got;
+        got.step = int'(siso.out_tag[s]);
+        got.hm = int'(siso.out_hard_m[s]);
+        got.hc1 = int'(siso.out_hard_c[s][1]);
+        got.hc0 = int'(siso.out_hard_c[s][0]);
+        got.ext_a = int'(siso.out_ext_a[s]);
+        got.ext_b = int'(siso.out_ext_b[s]);
+        received++;
+        if (expected.size() == 0) begin
           mismatches++;
           if (mismatches <= MAX_REPORTS) begin
-            $display(
-                "mismatch: step %0d hm %0d hc1 %0d hc0 %0d ext %0d %0d, expected step %0d hm %0d hc1 %0d hc0 %0d ext %0d %0d",
-                got.step, got.hm, got.hc1, got.hc0, got.ext_a, got.ext_b, want.step, want.hm,
-                want.hc1, want.hc0, want.ext_a, want.ext_b);
+            $display("mismatch: unexpected output for step %0d in result %0d", got.step, s);
+          end
+        end else begin
+          want = expected.pop_front();
+          if (got.step != want.step || got.hm != want.hm || got.hc1 != want.hc1 ||
+              got.hc0 != want.hc0 || got.ext_a != want.ext_a || got.ext_b != want.ext_b) begin
+            mismatches++;
+            if (mismatches <= MAX_REPORTS) begin
+              $display(
+                  "mismatch: result %0d step %0d hm %0d hc1 %0d hc0 %0d ext %0d %0d, expected step %0d hm %0d hc1 %0d hc0 %0d ext %0d %0d",
+                  s, got.step, got.hm, got.hc1, got.hc0, got.ext_a, got.ext_b, want.step, want.hm,
+                  want.hc1, want.hc0, want.ext_a, want.ext_b);
+            end
           end
         end
       end
@@ -121,10 +132,10 @@ module rsc_siso_tb
 
   // Bus drive helpers
   task automatic drive_idle();
-    siso.in_valid <= 1'b0;
-    siso.in_first <= 1'b0;
-    siso.in_known_start <= 1'b0;
-    siso.in_last <= 1'b0;
+    siso.in_valid <= '0;
+    siso.in_first <= '0;
+    siso.in_known_start <= '0;
+    siso.in_last <= '0;
     siso.in_flush <= 1'b0;
     siso.in_llr_a <= '0;
     siso.in_llr_b <= '0;
@@ -132,15 +143,32 @@ module rsc_siso_tb
     @(posedge clk);
   endtask
 
-  task automatic drive_line(line_t line);
-    siso.in_valid <= line.valid;
-    siso.in_first <= line.first;
-    siso.in_known_start <= line.known;
-    siso.in_last <= line.last;
-    siso.in_flush <= line.flush;
-    siso.in_llr_a <= llr_t'(line.a);
-    siso.in_llr_b <= llr_t'(line.b);
-    siso.in_tag <= tag_t'(line.step);
+  // Drive one clock, a line per step slot. A flush clock carries its flag in slot 0.
+  task automatic drive_clock(line_t slot[STEPS]);
+    logic [STEPS-1:0] valid;
+    logic [STEPS-1:0] first;
+    logic [STEPS-1:0] known;
+    logic [STEPS-1:0] last;
+    llr_t [STEPS-1:0] llr_a;
+    llr_t [STEPS-1:0] llr_b;
+    logic [STEPS-1:0][SISO_TAG_W-1:0] tag;
+    for (int s = 0; s < STEPS; s++) begin
+      valid[s] = slot[s].valid;
+      first[s] = slot[s].first;
+      known[s] = slot[s].known;
+      last[s]  = slot[s].last;
+      llr_a[s] = llr_t'(slot[s].a);
+      llr_b[s] = llr_t'(slot[s].b);
+      tag[s]   = tag_t'(slot[s].step);
+    end
+    siso.in_valid <= valid;
+    siso.in_first <= first;
+    siso.in_known_start <= known;
+    siso.in_last <= last;
+    siso.in_flush <= slot[0].flush;
+    siso.in_llr_a <= llr_a;
+    siso.in_llr_b <= llr_b;
+    siso.in_tag <= tag;
     @(posedge clk);
   endtask
 
@@ -150,11 +178,92 @@ module rsc_siso_tb
     end
   endtask
 
+  // Pick the slots of a step: 0 both with the next step, 1 the first slot alone, 2 the second alone
+  function automatic int pick_kind(bit can_pair, bit at_start);
+    int draw;
+    draw = int'($urandom_range(99));
+    if (!can_pair) begin
+      return (draw < 50) ? 1 : 2;
+    end else if (at_start) begin
+      return (draw < 40) ? 0 : (draw < 60) ? 1 : 2;
+    end
+    return (draw < 60) ? 0 : (draw < 80) ? 1 : 2;
+  endfunction
+
+  // Drive lines from up to stop in clocks of up to STEPS steps. A flush clock takes STEPS flush
+  // lines.
+  task automatic drive_lines(int from, int stop);
+    int index;
+    index = from;
+    while (index < stop) begin
+      line_t slot[STEPS];
+      line_t line;
+      int kind;
+      int taken;
+      bit can_pair;
+
+      if (index > from) begin
+        random_idle();
+      end
+      taken = index;
+      line  = lines[index];
+      slot  = '{default: '{default: 0}};
+      kind  = 1;
+      if (STEPS > 1 && line.valid) begin
+        can_pair = index + 1 < stop && lines[index+1].valid && !lines[index+1].first;
+        kind = pick_kind(can_pair, line.first);
+      end
+      if (kind == 2) begin
+        slot[STEPS-1] = line;
+        if (line.first) begin
+          second_only_starts++;
+        end else if (index + 1 >= stop || !lines[index+1].valid || lines[index+1].first) begin
+          second_only_ends++;
+        end else begin
+          second_only_middles++;
+        end
+      end else begin
+        slot[0] = line;
+      end
+      index++;
+      if (STEPS > 1 && kind == 0) begin
+        slot[STEPS-1] = lines[index];
+        index++;
+        full_clocks++;
+      end else if (STEPS > 1 && line.valid) begin
+        if (kind == 1) begin
+          first_only_clocks++;
+        end
+      end else if (STEPS > 1 && line.flush && index < stop && lines[index].flush) begin
+        index++;
+      end
+      drive_clock(slot);
+      if (index / 1000 != taken / 1000) begin
+        $display("progress: %0d of %0d lines, %0d outputs checked", index, lines.size(), received);
+      end
+    end
+  endtask
+
+  // Require every clock kind of a packed stream
+  task automatic check_kinds();
+    if (STEPS > 1) begin
+      $display(
+          "clocks: %0d full, %0d first only, second only %0d at a start, %0d inside, %0d at an end",
+          full_clocks, first_only_clocks, second_only_starts, second_only_middles,
+          second_only_ends);
+      if (full_clocks == 0 || first_only_clocks == 0 || second_only_starts == 0 ||
+          second_only_middles == 0 || second_only_ends == 0) begin
+        errors++;
+        $display("error: a clock kind was never driven");
+      end
+    end
+  endtask
+
   task automatic apply_reset();
-    siso.in_valid <= 1'b0;
-    siso.in_first <= 1'b0;
-    siso.in_known_start <= 1'b0;
-    siso.in_last <= 1'b0;
+    siso.in_valid <= '0;
+    siso.in_first <= '0;
+    siso.in_known_start <= '0;
+    siso.in_last <= '0;
     siso.in_flush <= 1'b0;
     rst_n <= 1'b0;
     repeat (RESET_CLOCKS) @(posedge clk);
@@ -215,7 +324,7 @@ module rsc_siso_tb
     siso.scale = SCALE_W'(cfg_value({dir, "/cfg.txt"}, "scale").atoi());
     text = cfg_value({dir, "/cfg.txt"}, "trellis");
     void'($sscanf(text, "0x%h", trellis));
-    siso.trellis  = trellis;
+    siso.trellis = trellis;
     $display("vectors: %s code %s nu %0d rule %s scale %0d profile %s", cfg_value({dir, "/cfg.txt"
                                                                                   }, "mode"),
              cfg_value({dir, "/cfg.txt"}, "code"), trellis.nu, cfg_value({dir, "/cfg.txt"}, "rule"
@@ -320,29 +429,24 @@ module rsc_siso_tb
     apply_reset();
 
     // A step enters in the first cycle after reset
-    index = 0;
-    while (index < lines.size()) begin
-      if (index == reset_at) begin
-        $display("reset: at line %0d", index);
-        apply_reset();
-        while (index < lines.size() && !(lines[index].valid && lines[index].first)) begin
-          index++;
-        end
-        dropped = 0;
-        while (expected.size() > 0 && expected[0].step < lines[index].step) begin
-          void'(expected.pop_front());
-          dropped++;
-        end
-        $display("reset: resuming at step %0d, %0d outputs of the interrupted window dropped",
-                 lines[index].step, dropped);
-      end else if (index > 0) begin
-        random_idle();
+    if (reset_at < 0) begin
+      drive_lines(0, lines.size());
+    end else begin
+      drive_lines(0, reset_at);
+      $display("reset: at line %0d", reset_at);
+      apply_reset();
+      index = reset_at;
+      while (index < lines.size() && !(lines[index].valid && lines[index].first)) begin
+        index++;
       end
-      drive_line(lines[index]);
-      index++;
-      if (index % 1000 == 0) begin
-        $display("progress: %0d of %0d lines, %0d outputs checked", index, lines.size(), received);
+      dropped = 0;
+      while (expected.size() > 0 && expected[0].step < lines[index].step) begin
+        void'(expected.pop_front());
+        dropped++;
       end
+      $display("reset: resuming at step %0d, %0d outputs of the interrupted window dropped",
+               lines[index].step, dropped);
+      drive_lines(index, lines.size());
     end
     repeat (DRAIN_CLOCKS) drive_idle();
 
@@ -459,15 +563,12 @@ module rsc_siso_tb
       steps = int'($urandom_range(steps_max, 1));
       last = 1'($urandom_range(1));
       known = 1'($urandom_range(1));
-      flushes = last ? int'($urandom_range(SMOKE_FLUSH_MAX)) : 0;
+      flushes = last ? STEPS * int'($urandom_range(SMOKE_FLUSH_MAX)) : 0;
       profile = int'($urandom_range(3));
 
+      // Build the step and flush lines of the window
+      lines.delete();
       for (int k = 0; k < steps; k++) begin
-        if (window == reset_window && k == steps / 2) begin
-          $display("reset: inside window %0d at step %0d", window, k);
-          apply_reset();
-          break;
-        end
         line.valid = 1'b1;
         line.first = k == 0;
         line.known = known;
@@ -476,19 +577,20 @@ module rsc_siso_tb
         line.a = random_llr(profile);
         line.b = random_llr(profile);
         line.step = step++;
-        if (k > 0) begin
-          random_idle();
-        end
-        drive_line(line);
+        lines.push_back(line);
+      end
+      line = '{default: 0};
+      line.flush = 1'b1;
+      for (int f = 0; f < flushes; f++) begin
+        lines.push_back(line);
       end
 
-      if (window != reset_window) begin
-        line = '{default: 0};
-        line.flush = 1'b1;
-        for (int f = 0; f < flushes; f++) begin
-          random_idle();
-          drive_line(line);
-        end
+      if (window == reset_window) begin
+        drive_lines(0, steps / 2);
+        $display("reset: inside window %0d at step %0d", window, steps / 2);
+        apply_reset();
+      end else begin
+        drive_lines(0, lines.size());
         want += window_outputs(steps, last, flushes);
       end
       if ((window + 1) % ((windows + 5) / 6) == 0) begin
@@ -511,12 +613,12 @@ module rsc_siso_tb
     siso.rule = RULE_HAGENAUER;
     siso.scale = '0;
     siso.trellis = '0;
-    siso.in_valid = 1'b0;
-    siso.in_first = 1'b0;
-    siso.in_known_start = 1'b0;
-    siso.in_last = 1'b0;
+    siso.in_valid = '0;
+    siso.in_first = '0;
+    siso.in_known_start = '0;
+    siso.in_last = '0;
     siso.in_flush = 1'b0;
-    siso.in_end = 1'b0;
+    siso.in_end = '0;
     siso.kill = 1'b0;
     siso.in_llr_a = '0;
     siso.in_llr_b = '0;
@@ -535,14 +637,15 @@ module rsc_siso_tb
       out_dir = ".";
     end
     void'($urandom(seed));
-    $display("rsc_siso_tb: S %0d seed %0d idle %0d%% reset %0d %s", S, seed, idle_percent,
-             do_reset, smoke ? "smoke" : out_dir);
+    $display("rsc_siso_tb: S %0d STEPS %0d seed %0d idle %0d%% reset %0d %s", S, STEPS, seed,
+             idle_percent, do_reset, smoke ? "smoke" : out_dir);
 
     if (smoke) begin
       run_smoke();
     end else begin
       run_vectors();
     end
+    check_kinds();
 
     if (errors == 0 && mismatches == 0) begin
       $display("PASS: rsc_siso_tb");
