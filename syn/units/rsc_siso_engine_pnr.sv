@@ -2,7 +2,9 @@
 
 module rsc_siso_engine_pnr
   import rsc_pkg::*;
-(
+#(
+    parameter int unsigned STEPS = 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -13,25 +15,25 @@ module rsc_siso_engine_pnr
     input trellis_t                 trellis,
 
     // Steps in
-    input logic                  in_valid,
-    input logic                  in_first,
-    input logic                  in_known_start,
-    input logic                  in_last,
-    input logic                  in_flush,
-    input llr_t                  in_llr_a,
-    input llr_t                  in_llr_b,
-    input logic [SISO_TAG_W-1:0] in_tag,
+    input logic [STEPS-1:0] in_valid,
+    input logic [STEPS-1:0] in_first,
+    input logic [STEPS-1:0] in_known_start,
+    input logic [STEPS-1:0] in_last,
+    input logic in_flush,
+    input llr_t [STEPS-1:0] in_llr_a,
+    input llr_t [STEPS-1:0] in_llr_b,
+    input logic [STEPS-1:0][SISO_TAG_W-1:0] in_tag,
 
     // Results out
-    output logic                  out_valid,
-    output logic [SISO_TAG_W-1:0] out_tag,
-    output logic                  out_hard_m,
-    output logic [           1:0] out_hard_c,
-    output llr_t                  out_ext_a,
-    output llr_t                  out_ext_b
+    output logic [STEPS-1:0] out_valid,
+    output logic [STEPS-1:0][SISO_TAG_W-1:0] out_tag,
+    output logic [STEPS-1:0] out_hard_m,
+    output logic [STEPS-1:0][1:0] out_hard_c,
+    output llr_t [STEPS-1:0] out_ext_a,
+    output llr_t [STEPS-1:0] out_ext_b
 );
 
-  rsc_siso_if siso ();
+  rsc_siso_if #(.STEPS(STEPS)) siso ();
 
   // Configuration and steps
   assign siso.mode = mode;
@@ -60,7 +62,9 @@ module rsc_siso_engine_pnr
   logic unused_busy;
   assign unused_busy = siso.busy;
 
-  rsc_siso_engine u_siso_engine (
+  rsc_siso_engine #(
+      .STEPS(STEPS)
+  ) u_siso_engine (
       .clk  (clk),
       .rst_n(rst_n),
       .siso (siso)
