@@ -115,7 +115,8 @@ module rsc_rtu
     end
   end
 
-  // Hold the oldest stage as every earlier update of the clock left it
+  // Register the oldest stage as each update but the last leaves it. The first step of a full
+  // clock is read from the exchange as its own update left it, one clock later.
   for (genvar s = 0; s < STEPS; s++) begin : g_exit
     rel_t [BITS-1:0][M_MAX-1:0] column;
 

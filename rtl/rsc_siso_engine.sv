@@ -215,7 +215,7 @@ module rsc_siso_engine
     end
   end
 
-  // Hold the oldest entry as every earlier update of the clock left it
+  // Register the oldest entry as each update but the last leaves it
   logic [STEPS-1:0] exit_held;
   step_info_t [STEPS-1:0] exit_info;
 
