@@ -95,7 +95,9 @@ module rsc_siso_engine
     end
   end
 
-  rsc_metric_manager u_metric_manager (
+  rsc_metric_manager #(
+      .STEPS(STEPS)
+  ) u_metric_manager (
       .clk             (clk),
       .rst_n           (rst_n),
       .mode            (mode),
