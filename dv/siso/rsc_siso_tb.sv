@@ -89,9 +89,11 @@ module rsc_siso_tb
   // Clock kinds of the packed stream
   int full_clocks = 0;
   int first_only_clocks = 0;
-  int second_only_starts = 0;
+  int second_only_known_starts = 0;
+  int second_only_open_starts = 0;
   int second_only_middles = 0;
-  int second_only_ends = 0;
+  int second_only_last_ends = 0;
+  int second_only_open_ends = 0;
 
   // Compare every delivered step in order, result 0 of a clock before result 1
   always @(posedge clk) begin
@@ -215,10 +217,14 @@ module rsc_siso_tb
       end
       if (kind == 2) begin
         slot[STEPS-1] = line;
-        if (line.first) begin
-          second_only_starts++;
+        if (line.first && line.known) begin
+          second_only_known_starts++;
+        end else if (line.first) begin
+          second_only_open_starts++;
+        end else if (line.last) begin
+          second_only_last_ends++;
         end else if (index + 1 >= stop || !lines[index+1].valid || lines[index+1].first) begin
-          second_only_ends++;
+          second_only_open_ends++;
         end else begin
           second_only_middles++;
         end
@@ -247,12 +253,13 @@ module rsc_siso_tb
   // Require every clock kind of a packed stream
   task automatic check_kinds();
     if (STEPS > 1) begin
+      $display("clocks: %0d full, %0d first only", full_clocks, first_only_clocks);
       $display(
-          "clocks: %0d full, %0d first only, second only %0d at a start, %0d inside, %0d at an end",
-          full_clocks, first_only_clocks, second_only_starts, second_only_middles,
-          second_only_ends);
-      if (full_clocks == 0 || first_only_clocks == 0 || second_only_starts == 0 ||
-          second_only_middles == 0 || second_only_ends == 0) begin
+          "clocks: second only %0d at a known start, %0d at an open start, %0d inside, %0d at a last step, %0d at an open end",
+          second_only_known_starts, second_only_open_starts, second_only_middles,
+          second_only_last_ends, second_only_open_ends);
+      if (full_clocks == 0 || first_only_clocks == 0 || second_only_known_starts == 0 ||
+          second_only_middles == 0 || second_only_last_ends == 0) begin
         errors++;
         $display("error: a clock kind was never driven");
       end
