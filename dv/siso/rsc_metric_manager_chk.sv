@@ -101,5 +101,5 @@ bind rsc_metric_manager rsc_metric_manager_chk u_metric_manager_chk (
     .metric       (metric),
     .mu           (mu),
     .flush_step   (flush_step),
-    .read_valid   (read_valid)
+    .read_valid   (|read_valid)
 );

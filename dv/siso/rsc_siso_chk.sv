@@ -19,11 +19,14 @@ module rsc_siso_chk
     input llr_t [STEPS-1:0] in_llr_a,
     input llr_t [STEPS-1:0] in_llr_b,
     input logic [STEPS-1:0][SISO_TAG_W-1:0] in_tag,
+    input logic [STEPS-1:0] xchg_step,
+    input logic [STEPS-1:0] xchg_flush,
     input logic [STEPS-1:0] out_valid,
     input logic [STEPS-1:0][SISO_TAG_W-1:0] out_tag
 );
 
   localparam int unsigned LATENCY = 6;
+  localparam int unsigned XCHG_LATENCY = 3;
   localparam int unsigned COUNT_W = $clog2(TB_DEPTH) + 1;
   localparam int unsigned STAGE_W = $clog2(TB_DEPTH) + 1;
   localparam llr_t LLR_NEVER = llr_t'(-LLR_MAX - 1);
@@ -93,6 +96,29 @@ module rsc_siso_chk
       end
     end
   end
+
+  // Check that the exchange moves only on the steps and flush clocks that came in
+  logic [XCHG_LATENCY-1:0][STEPS-1:0] valid_line;
+  logic [XCHG_LATENCY-1:0] flush_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_line <= '0;
+      flush_line <= '0;
+    end else begin
+      valid_line <= {valid_line[XCHG_LATENCY-2:0], in_valid};
+      flush_line <= {flush_line[XCHG_LATENCY-2:0], in_flush};
+    end
+  end
+
+  a_step_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) xchg_step == valid_line[XCHG_LATENCY-1])
+  else $error("exchange steps %b where the input had %b", xchg_step, valid_line[XCHG_LATENCY-1]);
+
+  a_flush_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xchg_flush != '0 |-> flush_line[XCHG_LATENCY-1] && xchg_step == '0)
+  else $error("exchange flush step without a flush clock");
 
   a_window_start :
   assert property (@(posedge clk) disable iff (!rst_n) !outside_window)
@@ -203,6 +229,8 @@ bind rsc_siso_engine rsc_siso_chk #(
     .in_llr_a      (siso.in_llr_a),
     .in_llr_b      (siso.in_llr_b),
     .in_tag        (siso.in_tag),
+    .xchg_step     (xchg_step),
+    .xchg_flush    (xchg_flush),
     .out_valid     (siso.out_valid),
     .out_tag       (siso.out_tag)
 );
