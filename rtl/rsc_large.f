@@ -32,7 +32,6 @@ rtl/rsc_metric_manager.sv
 rtl/rsc_output_calc.sv
 rtl/rsc_rtu.sv
 rtl/rsc_siso_engine.sv
-rtl/rsc_map_window_bank.sv
 rtl/rsc_map_buffer.sv
 rtl/rsc_map_recursion.sv
 rtl/rsc_map_llr.sv

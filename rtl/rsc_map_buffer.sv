@@ -1,33 +1,27 @@
-// Max-log-MAP window buffer
+// Max-log-MAP step buffer
 
-module rsc_map_buffer
-  import rsc_pkg::*;
-#(
-    parameter int unsigned WIDTH = 1
+module rsc_map_buffer #(
+    parameter int unsigned WIDTH = 1,
+    parameter int unsigned DEPTH = 32,
+    localparam int unsigned ADDRESS_W = $clog2(DEPTH)
 ) (
     input logic clk,
 
-    input logic reverse,
-    input logic [MAP_OFFSET_W-1:0] offset,
     input logic write,
+    input logic [ADDRESS_W-1:0] write_address,
     input logic [WIDTH-1:0] write_data,
+    input logic [ADDRESS_W-1:0] read_address,
     output logic [WIDTH-1:0] read_data
 );
 
-  // Reverse the address order every window, so the entry read for the previous window
-  // is the one the current window overwrites in the same clock
-  logic [MAP_OFFSET_W-1:0] address;
-
-  assign address = reverse ? ~offset : offset;
-
-  logic [WIDTH-1:0] entry[MAP_WINDOW];
+  logic [WIDTH-1:0] entry[DEPTH];
 
   always_ff @(posedge clk) begin
     if (write) begin
-      entry[address] <= write_data;
+      entry[write_address] <= write_data;
     end
   end
 
-  assign read_data = entry[address];
+  assign read_data = entry[read_address];
 
 endmodule

@@ -2,7 +2,9 @@
 
 module rsc_map_engine
   import rsc_pkg::*;
-(
+#(
+    parameter int unsigned STEPS = 1
+) (
     input logic clk,
     input logic rst_n,
     rsc_siso_if.engine siso
@@ -15,18 +17,28 @@ module rsc_map_engine
   localparam int unsigned ALPHA_STAGE = 2;
   localparam int unsigned LLR_LATENCY = 5;
   localparam int unsigned OUTPUT_STAGE = ALPHA_STAGE + LLR_LATENCY;
+  localparam int unsigned STEP_SHIFT = $clog2(STEPS);
+  localparam int unsigned GROUPS = MAP_WINDOW / STEPS;
+  localparam int unsigned GROUP_OFFSET_W = MAP_OFFSET_W - STEP_SHIFT;
+  localparam int unsigned GROUP_W = MAP_COUNT_W - STEP_SHIFT;
   localparam int unsigned PERIOD_W = MAP_COUNT_W - MAP_OFFSET_W;
 
   typedef logic [MAP_COUNT_W-1:0] count_t;
+  typedef logic [GROUP_W-1:0] group_t;
   typedef logic [PERIOD_W-1:0] period_t;
-  typedef logic [MAP_OFFSET_W-1:0] offset_t;
+  typedef logic [GROUP_OFFSET_W-1:0] offset_t;
+
+  // Index of a stream step within its group
+  function automatic int unsigned group_index(logic [MAP_OFFSET_W-1:0] window_step);
+    return int'(window_step) % STEPS;
+  endfunction
 
   typedef struct packed {
-    logic valid;
+    logic [STEPS-1:0] valid;
     logic init;
     map_start_e start;
-    llr_t llr_a;
-    llr_t llr_b;
+    llr_t [STEPS-1:0] llr_a;
+    llr_t [STEPS-1:0] llr_b;
   } pass_step_t;
 
   // Run on steps and drain clocks only, so the flush clocks and the rule are not used
@@ -40,7 +52,7 @@ module rsc_map_engine
   // Drop the results of an earlier stream at a new stream or a kill
   logic drop;
 
-  assign drop = siso.kill || (siso.in_valid && siso.in_first);
+  assign drop = siso.kill || |(siso.in_valid & siso.in_first);
 
   // Register the half configuration
   siso_mode_e mode;
@@ -58,88 +70,141 @@ module rsc_map_engine
   end
 
   // Register the step input
-  logic step_valid;
-  map_step_t step;
+  logic [STEPS-1:0] step_valid;
+  map_step_t [STEPS-1:0] step;
 
   always_ff @(posedge clk) begin
     if (!rst_n || siso.kill) begin
-      step_valid <= 1'b0;
+      step_valid <= '0;
     end else begin
       step_valid <= siso.in_valid;
     end
   end
 
-  always_ff @(posedge clk) begin
-    step <= '{
-        tag: siso.in_tag,
-        llr_a: siso.in_llr_a,
-        llr_b: siso.in_llr_b,
-        first: siso.in_first,
-        known_start: siso.in_known_start,
-        last: siso.in_last,
-        stream_end: siso.in_end
-    };
+  for (genvar slot = 0; slot < STEPS; slot++) begin : g_input
+    always_ff @(posedge clk) begin
+      step[slot] <= '{
+          tag: siso.in_tag[slot],
+          llr_a: siso.in_llr_a[slot],
+          llr_b: siso.in_llr_b[slot],
+          first: siso.in_first[slot],
+          known_start: siso.in_known_start[slot],
+          last: siso.in_last[slot],
+          stream_end: siso.in_end[slot]
+      };
+    end
   end
 
-  // Advance on every step of the stream and on every clock after its end
+  // Place the clock's steps in the stream. A step marked first drops the steps before it.
   logic stream_open;
   logic stream_ended;
-  count_t advance_count;
   count_t stream_length;
-  logic step_new;
-  logic step_take;
-  logic advance;
-  count_t position;
+  group_t tick_count;
+  logic new_stream;
+  logic [STEPS-1:0] step_take;
+  count_t [STEPS-1:0] step_position;
+  count_t length_after;
+  logic ended_after;
+
+  always_comb begin
+    logic in_stream;
+    logic ended;
+    count_t written;
+    int first_slot;
+
+    new_stream = 1'b0;
+    first_slot = 0;
+    for (int slot = 0; slot < STEPS; slot++) begin
+      if (step_valid[slot] && step[slot].first) begin
+        new_stream = 1'b1;
+        first_slot = slot;
+      end
+    end
+    in_stream = new_stream || (stream_open && !stream_ended);
+    ended = 1'b0;
+    written = new_stream ? '0 : stream_length;
+    for (int slot = 0; slot < STEPS; slot++) begin
+      step_take[slot] = step_valid[slot] && in_stream && !ended && slot >= first_slot;
+      step_position[slot] = written;
+      if (step_take[slot]) begin
+        written = written + count_t'(1);
+        ended   = step[slot].stream_end;
+      end
+    end
+    length_after = written;
+    ended_after  = new_stream ? ended : stream_ended || ended;
+  end
+
+  // Tick once a group of STEPS steps is written, and on every clock after the stream's end
+  logic group_done;
+  logic tick;
+  group_t position;
   period_t period;
   offset_t offset;
-  logic final_advance;
+  group_t stream_groups;
+  logic final_tick;
 
-  assign step_new = step_valid && step.first;
-  assign step_take = step_new || (step_valid && stream_open && !stream_ended);
-  assign advance = step_new || (stream_open && (stream_ended || step_valid));
-  assign position = step_new ? '0 : advance_count;
-  assign period = position[MAP_COUNT_W-1:MAP_OFFSET_W];
-  assign offset = position[MAP_OFFSET_W-1:0];
-  assign final_advance = !step_new && stream_ended &&
-      position == stream_length + count_t'(DELIVER_LAG * MAP_WINDOW - 1);
+  always_comb begin
+    group_done = 1'b0;
+    for (int slot = 0; slot < STEPS; slot++) begin
+      if (step_take[slot] && group_index(step_position[slot][MAP_OFFSET_W-1:0]) == STEPS - 1) begin
+        group_done = 1'b1;
+      end
+    end
+  end
+
+  assign tick = group_done || (!new_stream && stream_open && stream_ended);
+  assign position = new_stream ? '0 : tick_count;
+  assign period = position[GROUP_W-1:GROUP_OFFSET_W];
+  assign offset = position[GROUP_OFFSET_W-1:0];
+  assign stream_groups = group_t'((stream_length + count_t'(STEPS - 1)) >> STEP_SHIFT);
+  assign final_tick = tick && !new_stream && stream_ended &&
+      position == stream_groups + group_t'(DELIVER_LAG * GROUPS - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || siso.kill) begin
       stream_open <= 1'b0;
-    end else if (advance) begin
-      stream_open <= !final_advance;
+    end else if (new_stream) begin
+      stream_open <= 1'b1;
+    end else if (final_tick) begin
+      stream_open <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      advance_count <= '0;
+      tick_count <= '0;
       stream_length <= '0;
-      stream_ended  <= 1'b0;
+      stream_ended <= 1'b0;
     end else begin
-      if (advance) begin
-        advance_count <= position + count_t'(1);
+      if (tick || new_stream) begin
+        tick_count <= tick ? position + group_t'(1) : '0;
       end
-      if (step_take) begin
-        stream_length <= position + count_t'(1);
-        stream_ended  <= step.stream_end;
+      if (|step_take) begin
+        stream_length <= length_after;
+        stream_ended  <= ended_after;
       end
     end
   end
 
   // Place each pass by its lag behind the window being written. A pass reads only steps that this
   // stream has written, because every step below stream_length was written after the stream began.
-  function automatic logic pass_valid(period_t lag, logic reverse);
-    count_t pass_position;
+  function automatic logic [STEPS-1:0] pass_valid(period_t lag, logic reverse);
+    group_t pass_group;
+    logic [STEPS-1:0] valid;
 
-    pass_position = {period - lag, reverse ? ~offset : offset};
-    return advance && period >= lag && pass_position < stream_length;
+    pass_group = {period - lag, reverse ? ~offset : offset};
+    for (int index = 0; index < STEPS; index++) begin
+      valid[index] = tick && period >= lag &&
+          (count_t'(pass_group) << STEP_SHIFT) + count_t'(index) < stream_length;
+    end
+    return valid;
   endfunction
 
-  logic acquire_valid;
-  logic forward_valid;
-  logic backward_valid;
-  logic deliver_valid;
+  logic [STEPS-1:0] acquire_valid;
+  logic [STEPS-1:0] forward_valid;
+  logic [STEPS-1:0] backward_valid;
+  logic [STEPS-1:0] deliver_valid;
   logic deliver_final;
 
   always_comb begin
@@ -147,30 +212,62 @@ module rsc_map_engine
     forward_valid  = pass_valid(period_t'(ROLE_FORWARD), 1'b0);
     backward_valid = pass_valid(period_t'(ROLE_BACKWARD), 1'b1);
     deliver_valid  = pass_valid(period_t'(DELIVER_LAG), 1'b0);
-    deliver_final  = deliver_valid && final_advance;
+    deliver_final  = deliver_valid[0] && final_tick;
   end
 
-  // Access each bank in the role of its window in the rotation
+  // Write each step into the bank of its window, at its place in the window. The steps of a clock
+  // are consecutive, so each index within a group has at most one write per clock.
   logic [MAP_BANKS-1:0][MAP_BANK_W-1:0] bank_role;
-  map_step_t [MAP_BANKS-1:0] bank_step;
+  logic [STEPS-1:0] index_write;
+  logic [STEPS-1:0][MAP_BANK_W-1:0] index_bank;
+  offset_t [STEPS-1:0] index_address;
+  map_step_t [STEPS-1:0] index_step;
+
+  always_comb begin
+    index_write   = '0;
+    index_bank    = '0;
+    index_address = '0;
+    index_step    = step;
+    for (int slot = 0; slot < STEPS; slot++) begin
+      for (int index = 0; index < STEPS; index++) begin
+        if (step_take[slot] && group_index(step_position[slot][MAP_OFFSET_W-1:0]) == index) begin
+          index_write[index] = 1'b1;
+          index_bank[index] = step_position[slot][MAP_OFFSET_W+:MAP_BANK_W];
+          index_address[index] = step_position[slot][MAP_OFFSET_W-1:STEP_SHIFT];
+          index_step[index] = step[slot];
+        end
+      end
+    end
+  end
+
+  // Read each bank in the role of its window in the rotation, step order forward and reversed backward
+  map_step_t [MAP_BANKS-1:0][STEPS-1:0] bank_step;
 
   for (genvar bank = 0; bank < MAP_BANKS; bank++) begin : g_bank
-    assign bank_role[bank] = period[MAP_BANK_W-1:0] - MAP_BANK_W'(bank);
+    offset_t read_address;
 
-    rsc_map_window_bank u_window_bank (
-        .clk       (clk),
-        .role      (bank_role[bank]),
-        .offset    (offset),
-        .write     (step_take),
-        .write_step(step),
-        .read_step (bank_step[bank])
-    );
+    assign bank_role[bank] = period[MAP_BANK_W-1:0] - MAP_BANK_W'(bank);
+    assign read_address = bank_role[bank][0] ? ~offset : offset;
+
+    for (genvar index = 0; index < STEPS; index++) begin : g_index
+      rsc_map_buffer #(
+          .WIDTH($bits(map_step_t)),
+          .DEPTH(GROUPS)
+      ) u_window_bank (
+          .clk          (clk),
+          .write        (index_write[index] && index_bank[index] == MAP_BANK_W'(bank)),
+          .write_address(index_address[index]),
+          .write_data   (index_step[index]),
+          .read_address (read_address),
+          .read_data    (bank_step[bank][index])
+      );
+    end
   end
 
   // Read each pass from its bank
-  map_step_t acquire_step;
-  map_step_t forward_step;
-  map_step_t backward_step;
+  map_step_t [STEPS-1:0] acquire_step;
+  map_step_t [STEPS-1:0] forward_step;
+  map_step_t [STEPS-1:0] backward_step;
 
   always_comb begin
     acquire_step  = bank_step[period[MAP_BANK_W-1:0]-MAP_BANK_W'(ROLE_ACQUIRE)];
@@ -186,58 +283,90 @@ module rsc_map_engine
     return (last && mode == MODE_OUTER) ? MAP_START_STATE0 : MAP_START_EQUAL;
   endfunction
 
+  // Find the stream end among the valid steps of a backward group
+  logic acquire_end;
+  logic acquire_last;
+  logic backward_end;
+  logic backward_last;
+
+  always_comb begin
+    acquire_end   = 1'b0;
+    acquire_last  = 1'b0;
+    backward_end  = 1'b0;
+    backward_last = 1'b0;
+    for (int index = 0; index < STEPS; index++) begin
+      if (acquire_valid[index] && acquire_step[index].stream_end) begin
+        acquire_end  = 1'b1;
+        acquire_last = acquire_step[index].last;
+      end
+      if (backward_valid[index] && backward_step[index].stream_end) begin
+        backward_end  = 1'b1;
+        backward_last = backward_step[index].last;
+      end
+    end
+  end
+
   logic unused_step_fields;
 
-  assign unused_step_fields = ^{
-      acquire_step.tag,
-      acquire_step.first,
-      acquire_step.known_start,
-      forward_step.tag,
-      forward_step.last,
-      forward_step.stream_end,
-      backward_step.first,
-      backward_step.known_start
-  };
+  always_comb begin
+    unused_step_fields = 1'b0;
+    for (int index = 0; index < STEPS; index++) begin
+      unused_step_fields ^= ^{
+          acquire_step[index].tag,
+          acquire_step[index].first,
+          acquire_step[index].known_start,
+          forward_step[index].tag,
+          forward_step[index].last,
+          forward_step[index].stream_end,
+          backward_step[index].first,
+          backward_step[index].known_start
+      };
+      if (index > 0) begin
+        unused_step_fields ^= ^{forward_step[index].first, forward_step[index].known_start};
+      end
+    end
+  end
 
+  // Hand each recursion its steps in its own order, the backward ones from the end of the group
   pass_step_t acquire_pass;
   pass_step_t forward_pass;
   pass_step_t backward_pass;
-  logic [SISO_TAG_W-1:0] backward_tag;
+  logic [STEPS-1:0][SISO_TAG_W-1:0] backward_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n || drop) begin
-      acquire_pass.valid  <= 1'b0;
-      forward_pass.valid  <= 1'b0;
-      backward_pass.valid <= 1'b0;
+      acquire_pass.valid  <= '0;
+      forward_pass.valid  <= '0;
+      backward_pass.valid <= '0;
     end else begin
-      acquire_pass.valid  <= acquire_valid;
+      acquire_pass.valid  <= {<<{acquire_valid}};
       forward_pass.valid  <= forward_valid;
-      backward_pass.valid <= backward_valid;
+      backward_pass.valid <= {<<{backward_valid}};
     end
   end
 
   always_ff @(posedge clk) begin
-    acquire_pass.init <= acquire_step.stream_end || offset == '0;
-    acquire_pass.start <= end_start(acquire_step.stream_end, acquire_step.last, MAP_START_EQUAL);
-    acquire_pass.llr_a <= acquire_step.llr_a;
-    acquire_pass.llr_b <= acquire_step.llr_b;
-    forward_pass.init <= forward_step.first;
-    forward_pass.start <= forward_step.known_start ? MAP_START_STATE0 : MAP_START_EQUAL;
-    forward_pass.llr_a <= forward_step.llr_a;
-    forward_pass.llr_b <= forward_step.llr_b;
-    backward_pass.init <= backward_step.stream_end || offset == '0;
-    backward_pass.start <= end_start(
-        backward_step.stream_end, backward_step.last, MAP_START_HANDOVER
-    );
-    backward_pass.llr_a <= backward_step.llr_a;
-    backward_pass.llr_b <= backward_step.llr_b;
-    backward_tag <= backward_step.tag;
+    acquire_pass.init   <= acquire_end || offset == '0;
+    acquire_pass.start  <= end_start(acquire_end, acquire_last, MAP_START_EQUAL);
+    forward_pass.init   <= forward_step[0].first;
+    forward_pass.start  <= forward_step[0].known_start ? MAP_START_STATE0 : MAP_START_EQUAL;
+    backward_pass.init  <= backward_end || offset == '0;
+    backward_pass.start <= end_start(backward_end, backward_last, MAP_START_HANDOVER);
+    for (int index = 0; index < STEPS; index++) begin
+      acquire_pass.llr_a[STEPS-1-index] <= acquire_step[index].llr_a;
+      acquire_pass.llr_b[STEPS-1-index] <= acquire_step[index].llr_b;
+      forward_pass.llr_a[index] <= forward_step[index].llr_a;
+      forward_pass.llr_b[index] <= forward_step[index].llr_b;
+      backward_pass.llr_a[STEPS-1-index] <= backward_step[index].llr_a;
+      backward_pass.llr_b[STEPS-1-index] <= backward_step[index].llr_b;
+      backward_tag[index] <= backward_step[index].tag;
+    end
   end
 
   // Carry the buffer address and the delivery beside the passes
-  logic [OUTPUT_STAGE:1] line_deliver;
+  logic [OUTPUT_STAGE:1][STEPS-1:0] line_deliver;
   logic [OUTPUT_STAGE:1] line_final;
-  logic [OUTPUT_STAGE:1][MAP_OFFSET_W-1:0] line_offset;
+  offset_t [OUTPUT_STAGE:1] line_offset;
   logic [OUTPUT_STAGE:1] line_reverse;
 
   always_ff @(posedge clk) begin
@@ -256,15 +385,16 @@ module rsc_map_engine
   end
 
   // Run the three recursions
-  logic unused_acquire_acs;
-  logic [MAP_LABELS-1:0][LLR_W-1:0] unused_acquire_cost;
-  pm_t [M_MAX-1:0] unused_acquire_read;
-  logic [MAP_REACH_W-1:0] unused_acquire_read_reach;
+  logic [STEPS-1:0] unused_acquire_acs;
+  logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] unused_acquire_cost;
+  pm_t [STEPS-1:0][M_MAX-1:0] unused_acquire_read;
+  logic [STEPS-1:0][MAP_REACH_W-1:0] unused_acquire_read_reach;
   pm_t [M_MAX-1:0] acquire_metric;
   logic [MAP_REACH_W-1:0] acquire_reach;
 
   rsc_map_recursion #(
-      .BACKWARD(1'b1)
+      .BACKWARD(1'b1),
+      .STEPS   (STEPS)
   ) u_acquire (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -288,14 +418,16 @@ module rsc_map_engine
       .reach          (acquire_reach)
   );
 
-  logic forward_acs;
-  logic [MAP_LABELS-1:0][LLR_W-1:0] unused_forward_cost;
-  map_alpha_t alpha_write;
+  logic [STEPS-1:0] forward_acs;
+  logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] unused_forward_cost;
+  pm_t [STEPS-1:0][M_MAX-1:0] alpha_metric;
+  logic [STEPS-1:0][MAP_REACH_W-1:0] alpha_reach;
   pm_t [M_MAX-1:0] unused_forward_metric;
   logic [MAP_REACH_W-1:0] unused_forward_reach;
 
   rsc_map_recursion #(
-      .BACKWARD(1'b0)
+      .BACKWARD(1'b0),
+      .STEPS   (STEPS)
   ) u_forward (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -313,21 +445,22 @@ module rsc_map_engine
       .handover_reach ('0),
       .acs_valid      (forward_acs),
       .branch_cost    (unused_forward_cost),
-      .read_metric    (alpha_write.metric),
-      .read_reach     (alpha_write.reach),
+      .read_metric    (alpha_metric),
+      .read_reach     (alpha_reach),
       .metric         (unused_forward_metric),
       .reach          (unused_forward_reach)
   );
 
-  logic backward_acs;
-  logic [MAP_LABELS-1:0][LLR_W-1:0] backward_cost;
-  pm_t [M_MAX-1:0] beta;
-  logic [MAP_REACH_W-1:0] beta_reach;
+  logic [STEPS-1:0] backward_acs;
+  logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] backward_cost;
+  pm_t [STEPS-1:0][M_MAX-1:0] beta;
+  logic [STEPS-1:0][MAP_REACH_W-1:0] beta_reach;
   pm_t [M_MAX-1:0] unused_backward_metric;
   logic [MAP_REACH_W-1:0] unused_backward_reach;
 
   rsc_map_recursion #(
-      .BACKWARD(1'b1)
+      .BACKWARD(1'b1),
+      .STEPS   (STEPS)
   ) u_backward (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -351,84 +484,99 @@ module rsc_map_engine
       .reach          (unused_backward_reach)
   );
 
-  // Keep the forward metrics of a window for the backward pass one window later
-  map_alpha_t alpha_read;
+  // Keep the forward metrics of a window for the backward pass one window later, and form the
+  // LLRs and extrinsics of each backward step. The backward recursion takes the last step of a
+  // group first, so index k of the group is its step STEPS - 1 - k.
+  offset_t alpha_address;
+  offset_t output_address;
+  logic [STEPS-1:0] result_valid;
+  map_alpha_t [STEPS-1:0] alpha_read;
+  map_result_t [STEPS-1:0] deliver_result;
 
-  rsc_map_buffer #(
-      .WIDTH($bits(map_alpha_t))
-  ) u_alpha_buffer (
-      .clk       (clk),
-      .reverse   (line_reverse[ALPHA_STAGE]),
-      .offset    (line_offset[ALPHA_STAGE]),
-      .write     (forward_acs),
-      .write_data(alpha_write),
-      .read_data (alpha_read)
-  );
+  assign alpha_address  = line_reverse[ALPHA_STAGE] ? ~line_offset[ALPHA_STAGE] : line_offset[ALPHA_STAGE];
+  assign output_address = line_reverse[OUTPUT_STAGE] ? ~line_offset[OUTPUT_STAGE] : line_offset[OUTPUT_STAGE];
 
-  // Form the LLRs and extrinsics of the backward steps
-  logic [SISO_TAG_W-1:0] llr_tag;
-  llr_t llr_prior_a;
-  llr_t llr_prior_b;
-  logic result_valid;
-  map_result_t result;
+  for (genvar index = 0; index < STEPS; index++) begin : g_index
+    localparam int unsigned ORDER = STEPS - 1 - index;
 
-  always_ff @(posedge clk) begin
-    llr_tag <= backward_tag;
-    llr_prior_a <= backward_pass.llr_a;
-    llr_prior_b <= backward_pass.llr_b;
-  end
+    map_alpha_t alpha_write;
 
-  rsc_map_llr u_llr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .drop           (drop),
-      .mode           (mode),
-      .scale          (scale),
-      .nu             (nu),
-      .lab_m          (lab_m),
-      .lab_c          (lab_c),
-      .step_valid     (backward_acs),
-      .step_tag       (llr_tag),
-      .step_prior_a   (llr_prior_a),
-      .step_prior_b   (llr_prior_b),
-      .step_cost      (backward_cost),
-      .step_alpha     (alpha_read),
-      .step_beta      (beta),
-      .step_beta_reach(beta_reach),
-      .result_valid   (result_valid),
-      .result         (result)
-  );
+    assign alpha_write = '{reach: alpha_reach[index], metric: alpha_metric[index]};
 
-  // Turn the backward results into step order
-  map_result_t deliver_result;
+    rsc_map_buffer #(
+        .WIDTH($bits(map_alpha_t)),
+        .DEPTH(GROUPS)
+    ) u_alpha_buffer (
+        .clk          (clk),
+        .write        (forward_acs[index]),
+        .write_address(alpha_address),
+        .write_data   (alpha_write),
+        .read_address (alpha_address),
+        .read_data    (alpha_read[index])
+    );
 
-  rsc_map_buffer #(
-      .WIDTH($bits(map_result_t))
-  ) u_output_buffer (
-      .clk       (clk),
-      .reverse   (line_reverse[OUTPUT_STAGE]),
-      .offset    (line_offset[OUTPUT_STAGE]),
-      .write     (result_valid),
-      .write_data(result),
-      .read_data (deliver_result)
-  );
+    logic [SISO_TAG_W-1:0] llr_tag;
+    llr_t llr_prior_a;
+    llr_t llr_prior_b;
+    map_result_t result;
 
-  // Deliver the oldest window
-  always_ff @(posedge clk) begin
-    if (!rst_n || drop) begin
-      siso.out_valid <= 1'b0;
-    end else begin
-      siso.out_valid <= line_deliver[OUTPUT_STAGE];
+    always_ff @(posedge clk) begin
+      llr_tag <= backward_tag[index];
+      llr_prior_a <= backward_pass.llr_a[ORDER];
+      llr_prior_b <= backward_pass.llr_b[ORDER];
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (line_deliver[OUTPUT_STAGE]) begin
-      siso.out_tag <= deliver_result.tag;
-      siso.out_hard_m <= deliver_result.hard_m;
-      siso.out_hard_c <= deliver_result.hard_c;
-      siso.out_ext_a <= deliver_result.ext_a;
-      siso.out_ext_b <= deliver_result.ext_b;
+    rsc_map_llr u_llr (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .drop           (drop),
+        .mode           (mode),
+        .scale          (scale),
+        .nu             (nu),
+        .lab_m          (lab_m),
+        .lab_c          (lab_c),
+        .step_valid     (backward_acs[ORDER]),
+        .step_tag       (llr_tag),
+        .step_prior_a   (llr_prior_a),
+        .step_prior_b   (llr_prior_b),
+        .step_cost      (backward_cost[ORDER]),
+        .step_alpha     (alpha_read[index]),
+        .step_beta      (beta[ORDER]),
+        .step_beta_reach(beta_reach[ORDER]),
+        .result_valid   (result_valid[index]),
+        .result         (result)
+    );
+
+    // Turn the backward results into step order
+    rsc_map_buffer #(
+        .WIDTH($bits(map_result_t)),
+        .DEPTH(GROUPS)
+    ) u_output_buffer (
+        .clk          (clk),
+        .write        (result_valid[index]),
+        .write_address(output_address),
+        .write_data   (result),
+        .read_address (output_address),
+        .read_data    (deliver_result[index])
+    );
+
+    // Deliver the oldest window
+    always_ff @(posedge clk) begin
+      if (!rst_n || drop) begin
+        siso.out_valid[index] <= 1'b0;
+      end else begin
+        siso.out_valid[index] <= line_deliver[OUTPUT_STAGE][index];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (line_deliver[OUTPUT_STAGE][index]) begin
+        siso.out_tag[index] <= deliver_result[index].tag;
+        siso.out_hard_m[index] <= deliver_result[index].hard_m;
+        siso.out_hard_c[index] <= deliver_result[index].hard_c;
+        siso.out_ext_a[index] <= deliver_result[index].ext_a;
+        siso.out_ext_b[index] <= deliver_result[index].ext_b;
+      end
     end
   end
 
@@ -446,7 +594,7 @@ module rsc_map_engine
   always_ff @(posedge clk) begin
     if (!rst_n || siso.kill) begin
       siso.busy <= 1'b0;
-    end else if (siso.in_valid && siso.in_first) begin
+    end else if (|(siso.in_valid & siso.in_first)) begin
       siso.busy <= 1'b1;
     end else if (out_final) begin
       siso.busy <= 1'b0;

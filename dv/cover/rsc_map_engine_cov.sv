@@ -2,49 +2,73 @@
 
 module rsc_map_engine_cov
   import rsc_pkg::*;
-(
+#(
+    parameter int unsigned STEPS = 1
+) (
     input logic clk,
     input logic rst_n,
-    input logic in_valid,
-    input logic in_first,
+    input logic [STEPS-1:0] in_valid,
+    input logic [STEPS-1:0] in_first,
     input logic kill,
     input logic drop,
-    input logic step_valid,
-    input logic step_take,
-    input logic step_end,
+    input logic [STEPS-1:0] step_valid,
+    input logic [STEPS-1:0] step_take,
+    input map_step_t [STEPS-1:0] step,
+    input logic [STEPS-1:0][MAP_COUNT_W-1:0] step_position,
     input logic stream_open,
     input logic stream_ended,
     input logic [MAP_COUNT_W-MAP_OFFSET_W-1:0] period,
-    input logic [MAP_OFFSET_W-1:0] offset,
-    input logic acquire_valid,
+    input logic [MAP_OFFSET_W-$clog2(STEPS)-1:0] offset,
+    input logic [STEPS-1:0] acquire_valid,
     input logic acquire_from_end,
-    input logic backward_valid,
+    input logic [STEPS-1:0] backward_valid,
     input logic backward_init,
     input map_start_e backward_start
 );
 
   localparam logic [MAP_OFFSET_W-1:0] OFFSET_LAST = '1;
 
+  logic [STEPS-1:0] step_end;
+  logic [STEPS-1:0] step_known;
+
+  always_comb begin
+    for (int slot = 0; slot < STEPS; slot++) begin
+      step_end[slot]   = step[slot].stream_end;
+      step_known[slot] = step[slot].known_start;
+    end
+  end
+
   logic bubble;
   logic draining;
   logic stream_end;
+  logic [MAP_OFFSET_W-1:0] end_offset;
   logic acquire_start;
   logic backward_end;
 
-  assign bubble = stream_open && !stream_ended && !step_valid && offset != '0;
+  always_comb begin
+    stream_end = 1'b0;
+    end_offset = '0;
+    for (int slot = 0; slot < STEPS; slot++) begin
+      if (step_take[slot] && step_end[slot]) begin
+        stream_end = 1'b1;
+        end_offset = step_position[slot][MAP_OFFSET_W-1:0];
+      end
+    end
+  end
+
+  assign bubble = stream_open && !stream_ended && step_valid == '0 && offset != '0;
   assign draining = stream_open && stream_ended;
-  assign stream_end = step_take && step_end;
-  assign acquire_start = acquire_valid && !drop && (acquire_from_end || offset == '0);
-  assign backward_end = backward_valid && backward_init && backward_start != MAP_START_HANDOVER;
+  assign acquire_start = acquire_valid[0] && !drop && (acquire_from_end || offset == '0);
+  assign backward_end = |backward_valid && backward_init && backward_start != MAP_START_HANDOVER;
 
   // Last window of 1, 2 to 31 and 32 steps
   c_last_window_1 :
-  cover property (@(posedge clk) disable iff (!rst_n) stream_end && offset == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) stream_end && end_offset == '0);
   c_last_window_2_31 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    stream_end && offset != '0 && offset != OFFSET_LAST);
+    stream_end && end_offset != '0 && end_offset != OFFSET_LAST);
   c_last_window_32 :
-  cover property (@(posedge clk) disable iff (!rst_n) stream_end && offset == OFFSET_LAST);
+  cover property (@(posedge clk) disable iff (!rst_n) stream_end && end_offset == OFFSET_LAST);
 
   // Bubble in the middle of a period with one, two and three recursions running
   c_bubble_acquire :
@@ -68,11 +92,38 @@ module rsc_map_engine_cov
   c_kill_in_drain :
   cover property (@(posedge clk) disable iff (!rst_n) kill && draining);
   c_first_in_drain :
-  cover property (@(posedge clk) disable iff (!rst_n) in_valid && in_first && !kill && draining);
+  cover property (@(posedge clk) disable iff (!rst_n) |(in_valid & in_first) && !kill && draining);
+
+  if (STEPS > 1) begin : g_steps
+    logic second_only;
+    logic straddle;
+
+    assign second_only = step_take == STEPS'(1 << (STEPS - 1)) && step_valid[0] == 1'b0;
+    assign straddle = step_take[0] && step_take[STEPS-1] &&
+        step_position[0][MAP_OFFSET_W-1:0] == OFFSET_LAST;
+
+    // Second-only clocks at a known start, in mid-stream and at the end
+    c_second_only_start :
+    cover property (@(posedge clk) disable iff (!rst_n) second_only && step_known[STEPS-1]);
+    c_second_only_mid :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      second_only && !step_known[STEPS-1] && !step_end[STEPS-1]);
+    c_second_only_end :
+    cover property (@(posedge clk) disable iff (!rst_n) second_only && step_end[STEPS-1]);
+
+    // A clock whose steps fall into two windows, and a partial last group
+    c_straddle :
+    cover property (@(posedge clk) disable iff (!rst_n) straddle);
+    c_partial_group :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      stream_end && int'(end_offset) % STEPS != STEPS - 1);
+  end
 
 endmodule
 
-bind rsc_map_engine rsc_map_engine_cov u_rsc_map_engine_cov (
+bind rsc_map_engine rsc_map_engine_cov #(
+    .STEPS(STEPS)
+) u_rsc_map_engine_cov (
     .clk             (clk),
     .rst_n           (rst_n),
     .in_valid        (siso.in_valid),
@@ -81,13 +132,14 @@ bind rsc_map_engine rsc_map_engine_cov u_rsc_map_engine_cov (
     .drop            (drop),
     .step_valid      (step_valid),
     .step_take       (step_take),
-    .step_end        (step.stream_end),
+    .step            (step),
+    .step_position   (step_position),
     .stream_open     (stream_open),
     .stream_ended    (stream_ended),
     .period          (period),
     .offset          (offset),
     .acquire_valid   (acquire_valid),
-    .acquire_from_end(acquire_step.stream_end),
+    .acquire_from_end(acquire_end),
     .backward_valid  (backward_pass.valid),
     .backward_init   (backward_pass.init),
     .backward_start  (backward_pass.start)

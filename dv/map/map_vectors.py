@@ -161,8 +161,11 @@ class Case:
                      spec[name][step]))
         return model, stream
 
-    def stream(self, a, b, known, last, bubbles=None, cut=None):
-        """Add a stream; bubbles[s] idle clocks go before step s, and cut stops the steps before that one."""
+    def stream(self, a, b, known, last, bubbles=None, cut=None, alone=None):
+        """Add a stream; bubbles[s] idle clocks go before step s, and cut stops the steps before that one.
+
+        alone maps a step to the slot of a clock that carries it alone when the engine takes two steps a clock.
+        """
         n = len(a)
         terminated = bool(last) and self.mode == "outer"
         result, stream = self.decode(a, b, known, terminated)
@@ -173,6 +176,8 @@ class Case:
         for s in range(steps):
             if bubbles is not None and s > 0 and bubbles[s]:
                 self.lines.append("B %d" % bubbles[s])
+            if alone is not None and s in alone:
+                self.lines.append("A %d" % alone[s])
             end = s == n - 1
             self.lines.append("S %d %d %d %d %d %d %d %d" % (number, s == 0, known and s == 0, last and end, end,
                                                               a[s], b[s], tags[s]))
@@ -496,6 +501,57 @@ def suite_long(suite):
             case.drain()
 
 
+def suite_steps(suite):
+    """Single steps at every offset in a window, second-only clocks and every last-window length."""
+    rng = suite.rng
+
+    # One single step at every offset of a window, in either slot, everything else two to a clock. A single
+    # step at an even offset puts every later window boundary inside a clock.
+    for mode in ("outer", "inner"):
+        for nu in (2, 4):
+            trellis = random_outer(nu, rng) if mode == "outer" else random_inner(nu, rng)
+            case = suite.case("%s_offsets_nu%d" % (mode, nu), mode, "random_%s" % mode, trellis)
+            for offset in range(WINDOW):
+                steps = int(rng.integers(3, 6)) * WINDOW + int(rng.integers(0, WINDOW))
+                place = offset + WINDOW * int(rng.integers(0, 2))
+                a, b = case.inputs(pick(rng, ["codeword", "random"]), steps)
+                case.stream(a, b, int(rng.integers(0, 2)), int(rng.integers(0, 2)),
+                            alone={place: int(rng.integers(0, 2))})
+                case.drain()
+
+    # Second-only clocks at a known start, in mid-stream and at the end, alone and together
+    for mode in ("outer", "inner"):
+        trellis = random_outer(4, rng) if mode == "outer" else random_inner(4, rng)
+        case = suite.case("%s_second_only" % mode, mode, "random_%s" % mode, trellis)
+        for places in ("start", "middle", "end", "all"):
+            for number in range(4):
+                steps = int(rng.integers(2, 5 * WINDOW))
+                alone = {}
+                if places in ("start", "all"):
+                    alone[0] = 1
+                if places in ("middle", "all"):
+                    for s in rng.choice(np.arange(1, steps), size=min(3, steps - 1), replace=False):
+                        alone[int(s)] = 1
+                if places in ("end", "all"):
+                    alone[steps - 1] = 1
+                a, b = case.inputs(pick(rng, ["codeword", "random"]), steps)
+                case.stream(a, b, 1 if places != "middle" else number % 2, 1, alone=alone)
+                case.drain()
+
+    # Terminated streams of every length residue, starting on either step of a clock
+    for nu in range(1, 5):
+        trellis = random_outer(nu, rng)
+        case = suite.case("outer_residues_nu%d" % nu, "outer", "random_outer", trellis)
+        for residue in range(nu - 1, WINDOW, 4):
+            for start in (0, 1):
+                steps = int(rng.integers(1, 4)) * WINDOW + residue
+                if steps == 0:
+                    continue
+                a, b = case.inputs(pick(rng, ["codeword", "random", "maxmag"]), steps)
+                case.stream(a, b, int(rng.integers(0, 2)), 1, alone={0: 1} if start else None)
+                case.drain()
+
+
 SUITES = {
     "codes": suite_codes,
     "bubbles": suite_bubbles,
@@ -504,6 +560,7 @@ SUITES = {
     "corner": suite_corner,
     "kill": suite_kill,
     "reset": suite_reset,
+    "steps": suite_steps,
 }
 
 

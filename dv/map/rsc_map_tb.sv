@@ -11,8 +11,8 @@ module rsc_map_tb
   localparam longint unsigned WATCHDOG_CLOCKS = 20_000_000;
   localparam int unsigned RESET_CLOCKS = 3;
   localparam int unsigned QUIET_CLOCKS = 8;
-  // A result leaves 4L advances plus the pipeline after its step
-  localparam int unsigned DELAY_ADVANCES = 4 * MAP_WINDOW;
+  // A result leaves 4L steps of ticks plus the pipeline after its group of STEPS steps
+  localparam int unsigned DELAY_ADVANCES = 4 * MAP_WINDOW / STEPS;
   localparam int unsigned PIPELINE_CLOCKS = 9;
   localparam int unsigned DRAIN_LIMIT = DELAY_ADVANCES + PIPELINE_CLOCKS + 64;
   // Busy falls the clock after the last result, and within this many clocks of a kill or reset
@@ -25,6 +25,7 @@ module rsc_map_tb
   typedef struct {
     byte op;
     int  count;
+    int  slot;
     int  stream;
     bit  first;
     bit  known;
@@ -48,7 +49,7 @@ module rsc_map_tb
   logic clk;
   longint unsigned cycle;
   logic rst_n;
-  rsc_siso_if siso ();
+  rsc_siso_if #(.STEPS(STEPS)) siso ();
 
   rsc_tb_clock #(
       .MAX_CYCLES(WATCHDOG_CLOCKS)
@@ -57,7 +58,9 @@ module rsc_map_tb
       .cycle(cycle)
   );
 
-  rsc_map_engine u_dut (
+  rsc_map_engine #(
+      .STEPS(STEPS)
+  ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
       .siso (siso)
@@ -69,12 +72,14 @@ module rsc_map_tb
   string case_name;
   int unsigned seed;
   int idle_percent = 10;
+  int single_percent = 30;
   line_t lines[$];
   result_t expected[$];
   result_t pending[$];
   int next_expected;
-  logic [STREAM_W-1:0] drive_stream;
+  logic [STEPS-1:0][STREAM_W-1:0] drive_stream;
   int stream_steps;
+  int stream_taken;
   bit stream_open;
   bit stream_ended;
   int first_cycle;
@@ -86,6 +91,8 @@ module rsc_map_tb
   int checked = 0;
   int dropped = 0;
   int streams = 0;
+  int single_clocks = 0;
+  int full_clocks = 0;
   int drain_min = 0;
   int drain_max = 0;
   string drop_reason = "before any stream";
@@ -100,8 +107,8 @@ module rsc_map_tb
   // Drop what an earlier stream still owes
   function automatic void drop_pending(string reason);
     if (pending.size() > 0) begin
-      $display("drop: case %s cycle %0d: %0d results of stream %0d dropped at %s", case_name, cycle,
-               pending.size(), pending[0].stream, reason);
+      $display("drop: case %s cycle %0d: %0d results of stream %0d dropped at %s", case_name,
+               cycle, pending.size(), pending[0].stream, reason);
     end
     dropped += pending.size();
     pending.delete();
@@ -123,42 +130,49 @@ module rsc_map_tb
       next_expected++;
     end
     stream_steps = pending.size();
+    stream_taken = 0;
     stream_open  = 1'b1;
     first_cycle  = int'(cycle);
     streams++;
   endfunction
 
-  function automatic void compare(result_t want);
+  function automatic void compare(result_t want, int slot);
     int got_tag;
     int step;
-    step = stream_steps - pending.size() - 1;
-    if (advance_cycle.size() <= step + DELAY_ADVANCES) begin
+    int group;
+    step  = stream_steps - pending.size() - 1;
+    group = step / STEPS;
+    if (advance_cycle.size() <= group + DELAY_ADVANCES) begin
       error($sformatf(
-            "stream %0d step %0d leaves before %0d advances", want.stream, step, DELAY_ADVANCES));
-    end else if (int'(cycle) != advance_cycle[step+DELAY_ADVANCES] + PIPELINE_CLOCKS) begin
+            "stream %0d step %0d leaves before %0d ticks", want.stream, step, DELAY_ADVANCES));
+    end else if (int'(cycle) != advance_cycle[group+DELAY_ADVANCES] + PIPELINE_CLOCKS) begin
       error($sformatf(
-            "stream %0d step %0d leaves %0d clocks after its %0dth advance, not %0d",
+            "stream %0d step %0d leaves %0d clocks after its %0dth tick, not %0d",
             want.stream,
             step,
-            int'(cycle) - advance_cycle[step+DELAY_ADVANCES],
+            int'(cycle) - advance_cycle[group+DELAY_ADVANCES],
             DELAY_ADVANCES,
             PIPELINE_CLOCKS
             ));
     end
-    got_tag = int'(siso.out_tag);
-    if (got_tag != want.tag || int'(siso.out_hard_m) != want.hm || int'(siso.out_hard_c[0][1]) != want.hc1 ||
-        int'(siso.out_hard_c[0][0]) != want.hc0 || int'(siso.out_ext_a) != want.ext_a ||
-        int'(siso.out_ext_b) != want.ext_b) begin
+    if (slot != step % STEPS) begin
+      error($sformatf(
+            "stream %0d step %0d leaves as result %0d of its clock", want.stream, step, slot));
+    end
+    got_tag = int'(siso.out_tag[slot]);
+    if (got_tag != want.tag || int'(siso.out_hard_m[slot]) != want.hm ||
+        int'(siso.out_hard_c[slot][1]) != want.hc1 || int'(siso.out_hard_c[slot][0]) != want.hc0 ||
+        int'(siso.out_ext_a[slot]) != want.ext_a || int'(siso.out_ext_b[slot]) != want.ext_b) begin
       error($sformatf(
             "stream %0d step %0d: tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d, model tag %06h hm %0d hc1 %0d hc0 %0d ext %0d %0d",
             want.stream,
             step,
             got_tag,
-            siso.out_hard_m,
-            siso.out_hard_c[0][1],
-            siso.out_hard_c[0][0],
-            siso.out_ext_a,
-            siso.out_ext_b,
+            siso.out_hard_m[slot],
+            siso.out_hard_c[slot][1],
+            siso.out_hard_c[slot][0],
+            siso.out_ext_a[slot],
+            siso.out_ext_b[slot],
             want.tag,
             want.hm,
             want.hc1,
@@ -169,22 +183,27 @@ module rsc_map_tb
     end
   endfunction
 
-  // Check every result, and busy, at every clock edge
+  // Check every result, and busy, at every clock edge, the earlier step of a clock first
   always @(posedge clk) begin
     if (rst_n) begin
-      if (siso.out_valid) begin
-        checked++;
-        if (pending.size() == 0) begin
-          error($sformatf("result with tag %06h after %s", siso.out_tag, drop_reason));
-        end else begin
-          result_t want;
-          want = pending.pop_front();
-          compare(want);
-          if (pending.size() == 0 && stream_ended) begin
-            int drain;
-            drain = int'(cycle) - end_cycle;
-            drain_min = (drain_min == 0 || drain < drain_min) ? drain : drain_min;
-            drain_max = (drain > drain_max) ? drain : drain_max;
+      bit ended_before;
+      bit ticked;
+
+      for (int slot = 0; slot < STEPS; slot++) begin
+        if (siso.out_valid[slot]) begin
+          checked++;
+          if (pending.size() == 0) begin
+            error($sformatf("result with tag %06h after %s", siso.out_tag[slot], drop_reason));
+          end else begin
+            result_t want;
+            want = pending.pop_front();
+            compare(want, slot);
+            if (pending.size() == 0 && stream_ended) begin
+              int drain;
+              drain = int'(cycle) - end_cycle;
+              drain_min = (drain_min == 0 || drain < drain_min) ? drain : drain_min;
+              drain_max = (drain > drain_max) ? drain : drain_max;
+            end
           end
         end
       end
@@ -192,8 +211,7 @@ module rsc_map_tb
       // Busy covers every result still owed from the clock after the first step
       if (stream_open && pending.size() > 0 && !siso.busy && int'(cycle) > first_cycle && !busy_reported) begin
         busy_reported = 1'b1;
-        error($sformatf(
-              "busy low with %0d results of stream %0d owed", pending.size(), int'(drive_stream)));
+        error($sformatf("busy low with %0d results of a stream owed", pending.size()));
       end
       busy_tail = (pending.size() == 0 && siso.busy) ? busy_tail + 1 : 0;
       if (busy_tail == (stream_ended ? 2 : BUSY_TAIL + 1)) begin
@@ -207,16 +225,31 @@ module rsc_map_tb
       if (siso.kill) begin
         drop_pending("a kill");
       end
-      if (siso.in_valid && siso.in_first) begin
-        open_stream(int'(drive_stream));
-      end
-      if (siso.in_valid && siso.in_end) begin
-        stream_ended = 1'b1;
-        end_cycle = int'(cycle);
-      end
 
-      // Count advances: the steps of the stream and every clock after its end
-      if (stream_open && (siso.in_valid || stream_ended)) begin
+      // Count ticks: the last step of every group of STEPS and every clock after the stream end
+      ended_before = stream_ended;
+      ticked = 1'b0;
+      for (int slot = 0; slot < STEPS; slot++) begin
+        if (siso.in_valid[slot] && siso.in_first[slot]) begin
+          open_stream(int'(drive_stream[slot]));
+          ended_before = 1'b0;
+          ticked = 1'b0;
+        end
+        if (siso.in_valid[slot] && stream_open && !stream_ended) begin
+          stream_taken++;
+          if (stream_taken % STEPS == 0) begin
+            ticked = 1'b1;
+          end
+          if (siso.in_end[slot]) begin
+            stream_ended = 1'b1;
+            end_cycle = int'(cycle);
+          end
+        end
+      end
+      if (stream_open && ended_before) begin
+        ticked = 1'b1;
+      end
+      if (ticked) begin
         advance_cycle.push_back(int'(cycle));
       end
     end else begin
@@ -227,36 +260,48 @@ module rsc_map_tb
 
   // Bus drive
   task automatic drive_idle(bit flush = 1'b0, bit kill = 1'b0);
-    siso.in_valid <= 1'b0;
-    siso.in_first <= 1'b0;
-    siso.in_known_start <= 1'b0;
-    siso.in_last <= 1'b0;
-    siso.in_end <= 1'b0;
+    siso.in_valid <= '0;
+    siso.in_first <= '0;
+    siso.in_known_start <= '0;
+    siso.in_last <= '0;
+    siso.in_end <= '0;
     siso.in_flush <= flush;
     siso.kill <= kill;
-    siso.in_llr_a <= llr_t'($urandom_range(63));
-    siso.in_llr_b <= llr_t'($urandom_range(63));
-    siso.in_tag <= tag_t'($urandom);
+    for (int slot = 0; slot < STEPS; slot++) begin
+      siso.in_llr_a[slot] <= llr_t'($urandom_range(63));
+      siso.in_llr_b[slot] <= llr_t'($urandom_range(63));
+      siso.in_tag[slot]   <= tag_t'($urandom);
+    end
     @(posedge clk);
   endtask
 
-  task automatic drive_step(line_t line);
-    siso.in_valid <= 1'b1;
-    siso.in_first <= line.first;
-    siso.in_known_start <= line.known;
-    siso.in_last <= line.last;
-    siso.in_end <= line.stream_end;
+  // Drive one clock, valid[slot] marking the steps it carries
+  task automatic drive_clock(line_t step[STEPS], bit [STEPS-1:0] valid);
     siso.in_flush <= 1'b0;
     siso.kill <= 1'b0;
-    siso.in_llr_a <= llr_t'(line.a);
-    siso.in_llr_b <= llr_t'(line.b);
-    siso.in_tag <= tag_t'(line.tag);
-    drive_stream <= STREAM_W'(line.stream);
+    for (int slot = 0; slot < STEPS; slot++) begin
+      siso.in_valid[slot] <= valid[slot];
+      siso.in_first[slot] <= valid[slot] && step[slot].first;
+      siso.in_known_start[slot] <= valid[slot] && step[slot].known;
+      siso.in_last[slot] <= valid[slot] && step[slot].last;
+      siso.in_end[slot] <= valid[slot] && step[slot].stream_end;
+      siso.in_llr_a[slot] <= valid[slot] ? llr_t'(step[slot].a) : llr_t'($urandom_range(63));
+      siso.in_llr_b[slot] <= valid[slot] ? llr_t'(step[slot].b) : llr_t'($urandom_range(63));
+      siso.in_tag[slot] <= valid[slot] ? tag_t'(step[slot].tag) : tag_t'($urandom);
+      drive_stream[slot] <= STREAM_W'(step[slot].stream);
+    end
+    if (STEPS > 1) begin
+      if ($countones(valid) == STEPS) begin
+        full_clocks++;
+      end else begin
+        single_clocks++;
+      end
+    end
     @(posedge clk);
   endtask
 
   task automatic apply_reset();
-    siso.in_valid <= 1'b0;
+    siso.in_valid <= '0;
     siso.kill <= 1'b0;
     rst_n <= 1'b0;
     repeat (RESET_CLOCKS) @(posedge clk);
@@ -323,6 +368,8 @@ module rsc_map_tb
         line.stream_end = stream_end != 0;
       end else if (op == "B" || op == "F") begin
         void'($fscanf(fd, "%d", line.count));
+      end else if (op == "A") begin
+        void'($fscanf(fd, "%d", line.slot));
       end else if (op != "D" && op != "K" && op != "R") begin
         $display("FAIL: %s/drive.txt has an unknown line %s", dir, op);
         $finish;
@@ -354,24 +401,54 @@ module rsc_map_tb
     $fclose(fd);
   endtask
 
-  // Replay one case under its configuration
+  // Replay one case under its configuration. A step goes alone into the slot that an A line names,
+  // and otherwise shares its clock with the next step unless chance makes it a single step.
   task automatic run_case(string dir);
+    int index;
+    int alone;
+
     read_case(dir);
-    foreach (lines[i]) begin
-      case (lines[i].op)
+    index = 0;
+    alone = -1;
+    while (index < lines.size()) begin
+      case (lines[index].op)
+        "A": alone = lines[index].slot;
         "S": begin
-          if (!lines[i].first && $urandom_range(99) < idle_percent) begin
+          line_t step[STEPS];
+          bit [STEPS-1:0] valid;
+
+          if (!lines[index].first && $urandom_range(99) < idle_percent) begin
             repeat ($urandom_range(3, 1)) drive_idle();
           end
-          drive_step(lines[i]);
+          valid = '0;
+          if (STEPS == 1) begin
+            step[0]  = lines[index];
+            valid[0] = 1'b1;
+          end else if (alone < 0 && index + 1 < lines.size() && lines[index+1].op == "S" &&
+                       $urandom_range(
+                  99
+              ) >= single_percent) begin
+            step[0] = lines[index];
+            step[1] = lines[index+1];
+            valid   = '1;
+            index++;
+          end else begin
+            int slot;
+            slot = (alone < 0) ? $urandom_range(STEPS - 1) : alone;
+            step[slot] = lines[index];
+            valid[slot] = 1'b1;
+          end
+          alone = -1;
+          drive_clock(step, valid);
         end
-        "B": repeat (lines[i].count) drive_idle();
-        "F": repeat (lines[i].count) drive_idle(1'b1);
+        "B": repeat (lines[index].count) drive_idle();
+        "F": repeat (lines[index].count) drive_idle(1'b1);
         "K": drive_idle(1'b0, 1'b1);
         "R": apply_reset();
         "D": drain();
         default: ;
       endcase
+      index++;
     end
     drive_idle();
     if (pending.size() > 0) begin
@@ -394,12 +471,12 @@ module rsc_map_tb
     siso.rule = RULE_HAGENAUER;
     siso.scale = '0;
     siso.trellis = '0;
-    siso.in_valid = 1'b0;
-    siso.in_first = 1'b0;
-    siso.in_known_start = 1'b0;
-    siso.in_last = 1'b0;
+    siso.in_valid = '0;
+    siso.in_first = '0;
+    siso.in_known_start = '0;
+    siso.in_last = '0;
     siso.in_flush = 1'b0;
-    siso.in_end = 1'b0;
+    siso.in_end = '0;
     siso.kill = 1'b0;
     siso.in_llr_a = '0;
     siso.in_llr_b = '0;
@@ -409,11 +486,13 @@ module rsc_map_tb
     seed = plusarg_seed();
     void'($urandom(seed));
     void'($value$plusargs("idle=%d", idle_percent));
+    void'($value$plusargs("single=%d", single_percent));
     if (!$value$plusargs("suite=%s", suite)) begin
       $display("FAIL: no +suite=");
       $finish;
     end
-    $display("rsc_map_tb: S %0d suite %s seed %0d idle %0d%%", S, suite, seed, idle_percent);
+    $display("rsc_map_tb: S %0d STEPS %0d suite %s seed %0d idle %0d%% single %0d%%", S, STEPS,
+             suite, seed, idle_percent, single_percent);
     make_vectors($sformatf("dv/map/map_vectors.py --suite %s", suite), S, seed, out_dir);
 
     // Start from the random initial state through one reset
@@ -445,6 +524,10 @@ module rsc_map_tb
         "rsc_map_tb: %0d streams, %0d results checked, %0d dropped by a kill, reset or new stream",
         streams, checked, dropped);
     $display("rsc_map_tb: last result %0d to %0d clocks after the end step", drain_min, drain_max);
+    if (STEPS > 1) begin
+      $display("rsc_map_tb: %0d clocks of %0d steps, %0d clocks of one step", full_clocks, STEPS,
+               single_clocks);
+    end
     if (checked == 0) begin
       error("no result checked");
     end

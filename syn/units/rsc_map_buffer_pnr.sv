@@ -1,29 +1,32 @@
-// Max-log-MAP window buffer layout top
+// Max-log-MAP buffer layout top
 
 module rsc_map_buffer_pnr
   import rsc_pkg::*;
 #(
-    // Alpha buffer, the wider of the engine's two
-    parameter int unsigned WIDTH = $bits(map_alpha_t)
+    // Alpha buffer, the widest of the engine's buffers
+    parameter int unsigned WIDTH = $bits(map_alpha_t),
+    parameter int unsigned DEPTH = MAP_WINDOW,
+    localparam int unsigned ADDRESS_W = $clog2(DEPTH)
 ) (
     input logic clk,
 
-    input  logic                    reverse,
-    input  logic [MAP_OFFSET_W-1:0] offset,
-    input  logic                    write,
-    input  logic [       WIDTH-1:0] write_data,
-    output logic [       WIDTH-1:0] read_data
+    input logic write,
+    input logic [ADDRESS_W-1:0] write_address,
+    input logic [WIDTH-1:0] write_data,
+    input logic [ADDRESS_W-1:0] read_address,
+    output logic [WIDTH-1:0] read_data
 );
 
   rsc_map_buffer #(
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_buffer (
-      .clk       (clk),
-      .reverse   (reverse),
-      .offset    (offset),
-      .write     (write),
-      .write_data(write_data),
-      .read_data (read_data)
+      .clk          (clk),
+      .write        (write),
+      .write_address(write_address),
+      .write_data   (write_data),
+      .read_address (read_address),
+      .read_data    (read_data)
   );
 
 endmodule

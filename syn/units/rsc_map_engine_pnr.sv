@@ -2,7 +2,9 @@
 
 module rsc_map_engine_pnr
   import rsc_pkg::*;
-(
+#(
+    parameter int unsigned STEPS = 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -12,27 +14,27 @@ module rsc_map_engine_pnr
     input trellis_t                 trellis,
 
     // Steps in
-    input logic                  in_valid,
-    input logic                  in_first,
-    input logic                  in_known_start,
-    input logic                  in_last,
-    input logic                  in_end,
-    input llr_t                  in_llr_a,
-    input llr_t                  in_llr_b,
-    input logic [SISO_TAG_W-1:0] in_tag,
-    input logic                  kill,
+    input logic [STEPS-1:0] in_valid,
+    input logic [STEPS-1:0] in_first,
+    input logic [STEPS-1:0] in_known_start,
+    input logic [STEPS-1:0] in_last,
+    input logic [STEPS-1:0] in_end,
+    input llr_t [STEPS-1:0] in_llr_a,
+    input llr_t [STEPS-1:0] in_llr_b,
+    input logic [STEPS-1:0][SISO_TAG_W-1:0] in_tag,
+    input logic kill,
 
     // Results out
-    output logic                  busy,
-    output logic                  out_valid,
-    output logic [SISO_TAG_W-1:0] out_tag,
-    output logic                  out_hard_m,
-    output logic [           1:0] out_hard_c,
-    output llr_t                  out_ext_a,
-    output llr_t                  out_ext_b
+    output logic busy,
+    output logic [STEPS-1:0] out_valid,
+    output logic [STEPS-1:0][SISO_TAG_W-1:0] out_tag,
+    output logic [STEPS-1:0] out_hard_m,
+    output logic [STEPS-1:0][1:0] out_hard_c,
+    output llr_t [STEPS-1:0] out_ext_a,
+    output llr_t [STEPS-1:0] out_ext_b
 );
 
-  rsc_siso_if siso ();
+  rsc_siso_if #(.STEPS(STEPS)) siso ();
 
   // Configuration and steps
   assign siso.mode = mode;
@@ -59,7 +61,9 @@ module rsc_map_engine_pnr
   assign out_ext_a = siso.out_ext_a;
   assign out_ext_b = siso.out_ext_b;
 
-  rsc_map_engine u_map_engine (
+  rsc_map_engine #(
+      .STEPS(STEPS)
+  ) u_map_engine (
       .clk  (clk),
       .rst_n(rst_n),
       .siso (siso)

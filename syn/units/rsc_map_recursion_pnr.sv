@@ -4,7 +4,8 @@ module rsc_map_recursion_pnr
   import rsc_pkg::*;
 #(
     // Backward form, which also serves the acquisition
-    parameter bit BACKWARD = 1'b1
+    parameter bit BACKWARD = 1'b1,
+    parameter int unsigned STEPS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,28 +17,29 @@ module rsc_map_recursion_pnr
     input logic       [M_MAX-1:0][1:0]      lab_m,
     input logic       [M_MAX-1:0][1:0][1:0] lab_c,
 
-    // Step
-    input logic       step_valid,
-    input logic       step_init,
+    // Steps
+    input logic [STEPS-1:0] step_valid,
+    input logic step_init,
     input map_start_e step_start,
-    input llr_t       step_llr_a,
-    input llr_t       step_llr_b,
+    input llr_t [STEPS-1:0] step_llr_a,
+    input llr_t [STEPS-1:0] step_llr_b,
 
     // Acquired metrics
     input pm_t  [      M_MAX-1:0] handover_metric,
     input logic [MAP_REACH_W-1:0] handover_reach,
 
     // Metrics and costs
-    output logic                              acs_valid,
-    output logic [ MAP_LABELS-1:0][LLR_W-1:0] branch_cost,
-    output pm_t  [      M_MAX-1:0]            read_metric,
-    output logic [MAP_REACH_W-1:0]            read_reach,
-    output pm_t  [      M_MAX-1:0]            metric,
-    output logic [MAP_REACH_W-1:0]            reach
+    output logic [      STEPS-1:0]                             acs_valid,
+    output logic [      STEPS-1:0][ MAP_LABELS-1:0][LLR_W-1:0] branch_cost,
+    output pm_t  [      STEPS-1:0][      M_MAX-1:0]            read_metric,
+    output logic [      STEPS-1:0][MAP_REACH_W-1:0]            read_reach,
+    output pm_t  [      M_MAX-1:0]                             metric,
+    output logic [MAP_REACH_W-1:0]                             reach
 );
 
   rsc_map_recursion #(
-      .BACKWARD(BACKWARD)
+      .BACKWARD(BACKWARD),
+      .STEPS   (STEPS)
   ) u_recursion (
       .clk            (clk),
       .rst_n          (rst_n),
