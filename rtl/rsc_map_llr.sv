@@ -33,37 +33,14 @@ module rsc_map_llr
   localparam int unsigned BIT_M = 2;
   localparam int unsigned BIT_C1 = 1;
   localparam int unsigned BIT_C0 = 0;
-  localparam int unsigned DIFF_W = MAP_LLR_W + 1;
-  localparam int unsigned PRODUCT_W = DIFF_W + SCALE_W + 1;
-  localparam int unsigned SCALE_SHIFT = $clog2(SCALE_ONE);
 
   typedef logic [MAP_SUM_W-1:0] sum_t;
-  typedef logic signed [MAP_LLR_W-1:0] map_llr_t;
-  typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
 
   typedef struct packed {
     logic [SISO_TAG_W-1:0] tag;
     llr_t prior_a;
     llr_t prior_b;
   } step_info_t;
-
-  // Subtract the prior from the LLR, then scale, round and clip
-  function automatic llr_t extrinsic(map_llr_t llr, llr_t prior, logic [SCALE_W-1:0] gain);
-    diff_t diff;
-    product_t product;
-    product_t rounded;
-
-    diff = diff_t'(llr) - diff_t'(prior);
-    product = product_t'(diff) * product_t'({1'b0, gain});
-    rounded = (product + product_t'(SCALE_ONE / 2)) >>> SCALE_SHIFT;
-    if (rounded > product_t'(LLR_MAX)) begin
-      return llr_t'(LLR_MAX);
-    end else if (rounded < -product_t'(LLR_MAX)) begin
-      return llr_t'(-LLR_MAX);
-    end
-    return llr_t'(rounded);
-  endfunction
 
   // Look up the cost label and the three label bits of every edge
   logic [M_MAX-1:0][1:0][1:0] edge_label;
@@ -196,12 +173,12 @@ module rsc_map_llr
 
   // Subtract the minima of each bit
   step_info_t llr_info;
-  map_llr_t [BITS-1:0] llr;
+  soft_llr_t [BITS-1:0] llr;
 
   always_ff @(posedge clk) begin
     llr_info <= split_info;
     for (int x = 0; x < BITS; x++) begin
-      llr[x] <= map_llr_t'({1'b0, minimum[2*x+1]}) - map_llr_t'({1'b0, minimum[2*x]});
+      llr[x] <= soft_llr_t'({1'b0, minimum[2*x+1]}) - soft_llr_t'({1'b0, minimum[2*x]});
     end
   end
 
@@ -211,10 +188,10 @@ module rsc_map_llr
     result.hard_m <= llr[BIT_M] < 0;
     result.hard_c <= {llr[BIT_C1] < 0, llr[BIT_C0] < 0};
     if (mode == MODE_OUTER) begin
-      result.ext_a <= extrinsic(llr[BIT_C1], llr_info.prior_a, scale);
-      result.ext_b <= extrinsic(llr[BIT_C0], llr_info.prior_b, scale);
+      result.ext_a <= scaled_extrinsic(llr[BIT_C1], llr_info.prior_a, scale);
+      result.ext_b <= scaled_extrinsic(llr[BIT_C0], llr_info.prior_b, scale);
     end else begin
-      result.ext_a <= extrinsic(llr[BIT_M], llr_info.prior_a, scale);
+      result.ext_a <= scaled_extrinsic(llr[BIT_M], llr_info.prior_a, scale);
       result.ext_b <= '0;
     end
   end

@@ -35,6 +35,10 @@ module rsc_map_recursion
 
   localparam logic [MAP_REACH_W-1:0] REACH_ALL = MAP_REACH_W'(NU_MAX);
 
+  if (STEPS > 2) begin : g_steps_check
+    $error("rsc_map_recursion takes one or two steps a clock");
+  end
+
   // State that candidate j of state q reads, a predecessor forward and a successor backward
   function automatic int unsigned source(int unsigned q, int unsigned j, int unsigned memory);
     if (BACKWARD) begin
@@ -85,9 +89,11 @@ module rsc_map_recursion
     end
   end
 
-  // Cost each label pair
+  // Cost each label pair for every step, for the first valid step alone, and for both steps of
+  // every two-step path
   logic cost_init;
   map_start_e cost_start;
+  logic [MAP_LABELS-1:0][LLR_W-1:0] first_cost;
 
   always_ff @(posedge clk) begin
     if (!rst_n || drop) begin
@@ -100,8 +106,13 @@ module rsc_map_recursion
   always_ff @(posedge clk) begin
     cost_init  <= step_init;
     cost_start <= step_start;
-    for (int step = 0; step < STEPS; step++) begin
-      for (int label = 0; label < MAP_LABELS; label++) begin
+    for (int label = 0; label < MAP_LABELS; label++) begin
+      first_cost[label] <= step_valid[0] ? label_cost(
+          2'(label), step_llr_a[0], step_llr_b[0]
+      ) : label_cost(
+          2'(label), step_llr_a[STEPS-1], step_llr_b[STEPS-1]
+      );
+      for (int step = 0; step < STEPS; step++) begin
         branch_cost[step][label] <= label_cost(2'(label), step_llr_a[step], step_llr_b[step]);
       end
     end
@@ -137,92 +148,152 @@ module rsc_map_recursion
     endcase
   end
 
-  // Add, compare, select per step and state, each step from the metrics the one before left.
-  // The normalization checker reads the sums, survivors and minima of every step.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [STEPS-1:0][M_MAX-1:0][1:0][PM_W:0] candidate_sum;
+  // Add, compare, select the first valid step of the clock
   pm_t [STEPS-1:0][M_MAX-1:0] survivor;
   pm_t [STEPS-1:0][M_MAX-1:0] next_metric;
   pm_t [STEPS-1:0] mu;
-  // verilator lint_on UNUSEDSIGNAL
+  pm_t [M_MAX-1:0] first_metric;
+  logic [MAP_REACH_W-1:0] first_reach;
 
-  for (genvar step = 0; step < STEPS; step++) begin : g_step
-    pm_t [M_MAX-1:0] metric_in;
-    logic [MAP_REACH_W-1:0] reach_in;
-    pm_t mu_in;
-    logic [M_MAX-1:0][1:0][PM_W:0] sum;
-    pm_t [M_MAX-1:0] best;
-    pm_t [M_MAX-1:0] metric_out;
-    pm_t [M_MAX-1:0] metric_next;
-    logic [MAP_REACH_W-1:0] reach_next;
+  assign first_metric = cost_init ? start_metric : metric;
+  assign first_reach = cost_init ? start_reach : reach;
+  assign mu[0] = cost_init ? '0 : tree_minimum;
 
-    if (step == 0) begin : g_start
-      assign metric_in = cost_init ? start_metric : metric;
-      assign reach_in  = cost_init ? start_reach : reach;
-      assign mu_in     = cost_init ? '0 : tree_minimum;
-    end else begin : g_chain
-      assign metric_in = g_step[step-1].metric_next;
-      assign reach_in  = g_step[step-1].reach_next;
-      assign mu_in     = g_step[step-1].g_minimum.mu_next;
+  for (genvar q = 0; q < M_MAX; q++) begin : g_acs
+    pm_t [1:0] source_metric;
+    logic [1:0][LLR_W-1:0] cost;
+    pm_t [1:0] unused_candidate;
+    logic unused_win;
+    rel_t unused_delta;
+
+    always_comb begin
+      for (int j = 0; j < 2; j++) begin
+        source_metric[j] = first_metric[source(q, j, NU_MAX)];
+        for (int memory = 1; memory < NU_MAX; memory++) begin
+          if (source_moves(q, j, memory) && nu == NU_W'(memory)) begin
+            source_metric[j] = first_metric[source(q, j, memory)];
+          end
+        end
+        cost[j] = first_cost[branch_label[q][j]];
+      end
     end
 
-    for (genvar q = 0; q < M_MAX; q++) begin : g_acs
-      pm_t [1:0] source_metric;
-      pm_t [1:0] candidate;
+    rsc_acs u_acs (
+        .metric   (source_metric),
+        .cost     (cost),
+        .tie_pred1(1'b0),
+        .candidate(unused_candidate),
+        .win      (unused_win),
+        .survivor (survivor[0][q]),
+        .delta    (unused_delta)
+    );
 
+    assign next_metric[0][q] = survivor[0][q] - mu[0];
+  end
+
+  assign read_metric[0] = first_metric;
+  assign read_reach[0]  = first_reach;
+
+  // Take two steps at once from the stored metrics, in the base of two single steps. The metrics
+  // after the first step serve the LLR stage and the minimum that the second step subtracts.
+  pm_t [M_MAX-1:0] step_metric;
+  logic [MAP_REACH_W-1:0] step_reach;
+
+  if (STEPS == 1) begin : g_one
+    assign step_metric = next_metric[0];
+    assign step_reach  = reach_after(first_reach);
+  end else begin : g_two
+    pm_t first_minimum;
+    state_t unused_first_index;
+    logic [MAP_LABELS-1:0][MAP_LABELS-1:0][LLR_W:0] path_cost;
+
+    // Take the minimum after the first step from its survivors, beside the subtraction of the
+    // minimum before it, to keep one subtraction off the path into the second step
+    rsc_min_tree u_first_min_tree (
+        .metric (survivor[0]),
+        .active (active),
+        .minimum(first_minimum),
+        .index  (unused_first_index)
+    );
+
+    assign mu[1] = first_minimum - mu[0];
+
+    // Sum the costs of both steps of every path, the second step's label first
+    always_ff @(posedge clk) begin
+      for (int second = 0; second < MAP_LABELS; second++) begin
+        for (int first = 0; first < MAP_LABELS; first++) begin
+          path_cost[second][first] <=
+              (LLR_W + 1)'(label_cost(2'(first), step_llr_a[0], step_llr_b[0])) +
+              (LLR_W + 1)'(label_cost(2'(second), step_llr_a[1], step_llr_b[1]));
+        end
+      end
+    end
+
+    for (genvar q = 0; q < M_MAX; q++) begin : g_radix4
+      pm_t [1:0][1:0] path_metric;
+      logic [1:0][1:0][LLR_W-1:0] cost_first;
+      logic [1:0][1:0][LLR_W:0] cost_sum;
+      logic [1:0][LLR_W-1:0] cost_second;
+      logic unused_win;
+      rel_t unused_delta;
+
+      // Trace path i, j: candidate i of the second step reads state middle, and candidate j of
+      // the first step reads the stored metric behind middle
       always_comb begin
-        for (int j = 0; j < 2; j++) begin
-          source_metric[j] = metric_in[source(q, j, NU_MAX)];
+        for (int i = 0; i < 2; i++) begin
+          int unsigned middle;
+
+          middle = source(q, i, NU_MAX);
           for (int memory = 1; memory < NU_MAX; memory++) begin
-            if (source_moves(q, j, memory) && nu == NU_W'(memory)) begin
-              source_metric[j] = metric_in[source(q, j, memory)];
+            if (nu == NU_W'(memory)) begin
+              middle = source(q, i, memory);
             end
+          end
+          cost_second[i] = branch_cost[1][branch_label[q][i]];
+          for (int j = 0; j < 2; j++) begin
+            path_metric[i][j] = first_metric[source(middle, j, NU_MAX)];
+            for (int memory = 1; memory < NU_MAX; memory++) begin
+              if (nu == NU_W'(memory)) begin
+                path_metric[i][j] = first_metric[source(middle, j, memory)];
+              end
+            end
+            cost_first[i][j] = branch_cost[0][branch_label[middle][j]];
+            cost_sum[i][j]   = path_cost[branch_label[q][i]][branch_label[middle][j]];
           end
         end
       end
 
-      always_comb begin
-        for (int j = 0; j < 2; j++) begin
-          sum[q][j] = {1'b0, source_metric[j]} + (PM_W + 1)'(branch_cost[step][branch_label[q][j]]);
-          candidate[j] = sum[q][j][PM_W] ? pm_t'(PM_MAX) : sum[q][j][PM_W-1:0];
-        end
-        best[q] = (candidate[1] < candidate[0]) ? candidate[1] : candidate[0];
-        metric_out[q] = best[q] - mu_in;
-      end
-    end
-
-    // Pass the metrics on to the next step, unchanged where this step is not valid
-    assign metric_next = acs_valid[step] ? metric_out : metric_in;
-    assign reach_next  = acs_valid[step] ? reach_after(reach_in) : reach_in;
-
-    if (step + 1 < STEPS) begin : g_minimum
-      pm_t step_minimum;
-      pm_t mu_next;
-      state_t unused_step_index;
-
-      rsc_min_tree u_min_tree (
-          .metric (metric_out),
-          .active (active),
-          .minimum(step_minimum),
-          .index  (unused_step_index)
+      rsc_acs_radix4 u_acs_radix4 (
+          .metric      (path_metric),
+          .offset      ('0),
+          .mu_first    (mu[0]),
+          .cost_first  (cost_first),
+          .cost_sum    (cost_sum),
+          .cost_second (cost_second),
+          .tie_second  (1'b0),
+          .win_second  (unused_win),
+          .survivor    (survivor[1][q]),
+          .delta_second(unused_delta)
       );
 
-      assign mu_next = acs_valid[step] ? step_minimum : mu_in;
+      assign next_metric[1][q] = survivor[1][q] - mu[1];
     end
 
-    assign candidate_sum[step] = sum;
-    assign survivor[step] = best;
-    assign next_metric[step] = metric_out;
-    assign mu[step] = mu_in;
-    assign read_metric[step] = metric_in;
-    assign read_reach[step] = reach_in;
+    // Take both steps, or the one valid step, whose costs the first step used
+    logic [MAP_REACH_W-1:0] middle_reach;
+
+    assign middle_reach = reach_after(first_reach);
+    assign step_metric = (acs_valid == '1) ? next_metric[1] : next_metric[0];
+    assign step_reach = (acs_valid == '1) ? reach_after(middle_reach) : middle_reach;
+    assign read_metric[1] = acs_valid[0] ? next_metric[0] : first_metric;
+    assign read_reach[1] = acs_valid[0] ? middle_reach : first_reach;
   end
 
   // Register the results of the clock's steps
   always_ff @(posedge clk) begin
     if (|acs_valid) begin
-      metric <= g_step[STEPS-1].metric_next;
-      reach  <= g_step[STEPS-1].reach_next;
+      metric <= step_metric;
+      reach  <= step_reach;
     end
   end
 

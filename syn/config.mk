@@ -150,12 +150,10 @@ GRT_LAYER_ADJUSTMENT_rsc_rtu_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 # The alpha buffer holds 32 entries of 131 bits in flops, 4,192 bits, above the flow's default
 # limit of 4,096 bits for a memory built from flops.
 SYNTH_MEMORY_MAX_BITS_rsc_map_buffer_pnr = 4192
-# Every write data bit of the alpha buffer and the window bank goes from its port through a
-# write enable select to 32 flops, so both are repaired like the units with flop inputs.
+# Every write data bit of a buffer goes from its port through a write enable select to 32 flops,
+# so it is repaired like the units with flop inputs. The window banks are the same module.
 HOLD_SLACK_MARGIN_rsc_map_buffer_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_map_buffer_pnr = 100
-HOLD_SLACK_MARGIN_rsc_map_window_bank_pnr = 0.1
-REPAIR_BUFFER_PERCENT_rsc_map_window_bank_pnr = 100
 # The LLR stage's first detailed routing pass at a density of 0.6 ended with 21,883 violations,
 # most of them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
 PLACE_DENSITY_rsc_map_llr_pnr = 0.4

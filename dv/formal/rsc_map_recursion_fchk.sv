@@ -3,6 +3,7 @@
 module rsc_map_recursion_fchk
   import rsc_pkg::*;
 #(
+    parameter bit BACKWARD = 1'b0,
     parameter int unsigned STEPS = 1
 ) (
     input logic clk,
@@ -13,7 +14,9 @@ module rsc_map_recursion_fchk
     input logic cost_init,
     input map_start_e cost_start,
     input logic [MAP_REACH_W-1:0] handover_reach,
-    input logic [STEPS-1:0][M_MAX-1:0][1:0][PM_W:0] candidate_sum,
+    input logic [M_MAX-1:0][1:0][1:0] branch_label,
+    input logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] branch_cost,
+    input pm_t [M_MAX-1:0] first_metric,
     input pm_t [STEPS-1:0][M_MAX-1:0] survivor,
     input pm_t [STEPS-1:0][M_MAX-1:0] next_metric,
     input pm_t [M_MAX-1:0] metric,
@@ -25,6 +28,7 @@ module rsc_map_recursion_fchk
   localparam logic [MAP_REACH_W-1:0] REACH_ALL = MAP_REACH_W'(NU_MAX);
 
   typedef logic signed [PM_W+1:0] wide_t;
+  typedef logic [PM_W:0] sum_t;
 
   // Count the steps since a start from state 0. Equal start metrics are settled at once, and a
   // handover continues the count of the recursion that acquired the metrics.
@@ -49,18 +53,13 @@ module rsc_map_recursion_fchk
       if (acs_valid[step] && steps_before[step] != REACH_ALL) begin
         steps_before[step+1] = steps_before[step] + MAP_REACH_W'(1);
       end
+      settled_before[step] = steps_before[step] >= settle;
     end
   end
 
   assign settle = (nu < NU_W'(2)) ? MAP_REACH_W'(2) : MAP_REACH_W'(nu);
   assign bound = (PM_W + 1)'(BRANCH_MAX) * (PM_W + 1)'(settle);
   assign settled_after = steps >= settle;
-
-  always_comb begin
-    for (int step = 0; step < STEPS; step++) begin
-      settled_before[step] = steps_before[step] >= settle;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -80,6 +79,67 @@ module rsc_map_recursion_fchk
     end
   end
 
+  // Take the clock's valid steps one at a time, each with its own clip and minimum, as the
+  // Decoding algorithm defines them
+  function automatic int unsigned edge_source(int unsigned q, int unsigned j, int unsigned memory);
+    if (BACKWARD) begin
+      return ((q << 1) | j) & ((1 << memory) - 1);
+    end
+    return (q >> 1) | (j << (memory - 1));
+  endfunction
+
+  pm_t [STEPS:0][M_MAX-1:0] single_metric;
+  sum_t [STEPS-1:0][M_MAX-1:0][1:0] single_sum;
+
+  always_comb begin
+    pm_t minimum;
+
+    single_metric[0] = first_metric;
+    minimum = '0;
+    if (!cost_init) begin
+      minimum = pm_t'(PM_MAX);
+      for (int q = 0; q < M_MAX; q++) begin
+        if (active[q] && metric[q] < minimum) begin
+          minimum = metric[q];
+        end
+      end
+    end
+    for (int step = 0; step < STEPS; step++) begin
+      single_metric[step+1] = single_metric[step];
+      single_sum[step] = '0;
+      if (acs_valid[step]) begin
+        pm_t next_minimum;
+
+        next_minimum = pm_t'(PM_MAX);
+        for (int q = 0; q < M_MAX; q++) begin
+          if (active[q]) begin
+            pm_t best;
+
+            best = pm_t'(PM_MAX);
+            for (int j = 0; j < 2; j++) begin
+              single_sum[step][q][j] = sum_t'(single_metric[step][edge_source(q, j, int'(nu))]) +
+                  sum_t'(branch_cost[step][branch_label[q][j]]);
+              if (single_sum[step][q][j] < sum_t'(best)) begin
+                best = single_sum[step][q][j][PM_W-1:0];
+              end
+            end
+            single_metric[step+1][q] = best - minimum;
+            if (single_metric[step+1][q] < next_minimum) begin
+              next_minimum = single_metric[step+1][q];
+            end
+          end
+        end
+        minimum = next_minimum;
+      end
+    end
+  end
+
+  pm_t [M_MAX-1:0] single_result;
+
+  always_ff @(posedge clk) begin
+    single_result <= single_metric[STEPS];
+  end
+
   // Check the step count that the flags of the LLR stage are taken from
 `ifdef FORMAL
   f_reach_count :
@@ -90,7 +150,13 @@ module rsc_map_recursion_fchk
   else $error("reach %0d after %0d steps from a known state", reach, steps);
 `endif
 
+  // Check the minimum subtraction of each step: step 0 is the first valid step alone, step 1 the
+  // two steps of the radix-4 loop
   for (genvar step = 0; step < STEPS; step++) begin : g_step
+    logic taken;
+
+    assign taken = (step == 0) ? |acs_valid : &acs_valid;
+
     for (genvar q = 0; q < M_MAX; q++) begin : g_state
       logic difference_kept;
       logic no_borrow;
@@ -100,21 +166,21 @@ module rsc_map_recursion_fchk
       assign difference_kept = wide_t'(next_metric[step][q]) - wide_t'(next_metric[step][0]) ==
           wide_t'(survivor[step][q]) - wide_t'(survivor[step][0]);
       assign no_borrow = survivor[step][q] >= mu[step];
-      assign exact_survivor = !(candidate_sum[step][q][0][PM_W] && candidate_sum[step][q][1][PM_W]);
+      assign exact_survivor = !(single_sum[step][q][0][PM_W] && single_sum[step][q][1][PM_W]);
 
 `ifdef FORMAL
       f_no_borrow :
-      assert property (@(posedge clk) !rst_n || !acs_valid[step] || !active[q] || no_borrow);
+      assert property (@(posedge clk) !rst_n || !taken || !active[q] || no_borrow);
 
       f_difference_kept :
-      assert property (@(posedge clk) !rst_n || !acs_valid[step] || !active[q] || difference_kept);
+      assert property (@(posedge clk) !rst_n || !taken || !active[q] || difference_kept);
 
       f_exact_survivor :
       assert property (@(posedge clk)
           !rst_n || !acs_valid[step] || !settled_before[step] || !active[q] || exact_survivor);
 `else
       a_no_borrow :
-      assert property (@(posedge clk) disable iff (!rst_n) acs_valid[step] && active[q] |-> no_borrow)
+      assert property (@(posedge clk) disable iff (!rst_n) taken && active[q] |-> no_borrow)
       else
         $error(
             "step %0d state %0d survivor %0d below the minimum %0d",
@@ -125,8 +191,7 @@ module rsc_map_recursion_fchk
         );
 
       a_difference_kept :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          acs_valid[step] && active[q] |-> difference_kept)
+      assert property (@(posedge clk) disable iff (!rst_n) taken && active[q] |-> difference_kept)
       else $error("normalization changed the metric difference of step %0d state %0d", step, q);
 
       a_exact_survivor :
@@ -142,25 +207,36 @@ module rsc_map_recursion_fchk
 
   for (genvar q = 0; q < M_MAX; q++) begin : g_state
     logic in_range;
+    logic single_match;
 
     assign in_range = (PM_W + 1)'(metric[q]) <= bound;
+    assign single_match = metric[q] == single_result[q];
 
 `ifdef FORMAL
     f_metric_in_range :
     assert property (@(posedge clk)
         !rst_n || !acs_done || !settled_after || !active[q] || in_range);
+
+    f_single_steps :
+    assert property (@(posedge clk) !rst_n || !acs_done || !active[q] || single_match);
 `else
     a_metric_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         acs_done && settled_after && active[q] |-> in_range)
     else $error("state %0d metric %0d above %0d", q, metric[q], bound);
+
+    a_single_steps :
+    assert property (@(posedge clk) disable iff (!rst_n) acs_done && active[q] |-> single_match)
+    else
+      $error("state %0d metric %0d, %0d after one step at a time", q, metric[q], single_result[q]);
 `endif
   end
 
 endmodule
 
 bind rsc_map_recursion rsc_map_recursion_fchk #(
-    .STEPS(STEPS)
+    .BACKWARD(BACKWARD),
+    .STEPS   (STEPS)
 ) u_map_recursion_fchk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -170,7 +246,9 @@ bind rsc_map_recursion rsc_map_recursion_fchk #(
     .cost_init     (cost_init),
     .cost_start    (cost_start),
     .handover_reach(handover_reach),
-    .candidate_sum (candidate_sum),
+    .branch_label  (branch_label),
+    .branch_cost   (branch_cost),
+    .first_metric  (first_metric),
     .survivor      (survivor),
     .next_metric   (next_metric),
     .metric        (metric),
