@@ -8,7 +8,8 @@ module rsc_map_recursion_fh
     parameter bit          BACKWARD = 1'b1,
     parameter bit          EQUAL    = 1'b1,
     parameter bit          STATE0   = 1'b1,
-    parameter bit          HANDOVER = 1'b0
+    parameter bit          HANDOVER = 1'b0,
+    parameter int unsigned STEPS    = 1
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -17,16 +18,16 @@ module rsc_map_recursion_fh
     input logic       [ NU_W-1:0]           nu,
     input logic       [M_MAX-1:0][1:0]      lab_m,
     input logic       [M_MAX-1:0][1:0][1:0] lab_c,
-    input logic                             step_valid,
+    input logic       [STEPS-1:0]           step_valid,
     input logic                             step_init,
     input map_start_e                       step_start,
-    input llr_t                             step_llr_a,
-    input llr_t                             step_llr_b,
-    input logic                             acquire_valid,
+    input llr_t       [STEPS-1:0]           step_llr_a,
+    input llr_t       [STEPS-1:0]           step_llr_b,
+    input logic       [STEPS-1:0]           acquire_valid,
     input logic                             acquire_init,
     input map_start_e                       acquire_start,
-    input llr_t                             acquire_llr_a,
-    input llr_t                             acquire_llr_b
+    input llr_t       [STEPS-1:0]           acquire_llr_a,
+    input llr_t       [STEPS-1:0]           acquire_llr_b
 );
 
   localparam llr_t LLR_FORBIDDEN = llr_t'(-LLR_MAX - 1);
@@ -51,20 +52,22 @@ module rsc_map_recursion_fh
 
   always_ff @(posedge clk) begin
     nu_prev <= nu;
-    step_history <= {step_history[0], step_valid || (HANDOVER && acquire_valid)};
+    step_history <= {step_history[0], |step_valid || (HANDOVER && |acquire_valid)};
   end
 
   always_comb begin
     assume (nu >= NU_W'(NU_LOW) && nu <= NU_W'(NU_HIGH));
-    if (nu_changed) assume (!step_valid && !acquire_valid && step_history == '0);
+    if (nu_changed) assume (step_valid == '0 && acquire_valid == '0 && step_history == '0);
   end
 
   // Keep branch LLRs inside +-31
   always_comb begin
-    assume (step_llr_a != LLR_FORBIDDEN);
-    assume (step_llr_b != LLR_FORBIDDEN);
-    assume (acquire_llr_a != LLR_FORBIDDEN);
-    assume (acquire_llr_b != LLR_FORBIDDEN);
+    for (int step = 0; step < STEPS; step++) begin
+      assume (step_llr_a[step] != LLR_FORBIDDEN);
+      assume (step_llr_b[step] != LLR_FORBIDDEN);
+      assume (acquire_llr_a[step] != LLR_FORBIDDEN);
+      assume (acquire_llr_b[step] != LLR_FORBIDDEN);
+    end
   end
 
   // Start every recursion with an initial step after reset and after a size change, from the
@@ -81,23 +84,23 @@ module rsc_map_recursion_fh
       acquire_init_acs  <= 1'b0;
       acquired          <= 1'b0;
     end else begin
-      if (step_valid && step_init && !drop) step_need_init <= 1'b0;
-      if (acquire_valid && acquire_init && !drop) acquire_need_init <= 1'b0;
-      acquire_init_acs <= acquire_valid && acquire_init && !drop;
+      if (|step_valid && step_init && !drop) step_need_init <= 1'b0;
+      if (|acquire_valid && acquire_init && !drop) acquire_need_init <= 1'b0;
+      acquire_init_acs <= |acquire_valid && acquire_init && !drop;
       if (acquire_init_acs) acquired <= 1'b1;
     end
   end
 
   always_comb begin
-    if (step_valid && step_need_init) assume (step_init);
-    if (step_valid && step_init) begin
+    if (|step_valid && step_need_init) assume (step_init);
+    if (|step_valid && step_init) begin
       assume (step_start != MAP_START_EQUAL || EQUAL);
       assume (step_start != MAP_START_STATE0 || STATE0);
       assume (step_start != MAP_START_HANDOVER || (HANDOVER && (acquired || acquire_init_acs)));
       assume (step_start != 2'd3);
     end
-    if (acquire_valid && acquire_need_init) assume (acquire_init);
-    if (acquire_valid && acquire_init) begin
+    if (|acquire_valid && acquire_need_init) assume (acquire_init);
+    if (|acquire_valid && acquire_init) begin
       assume (acquire_start == MAP_START_EQUAL || acquire_start == MAP_START_STATE0);
     end
   end
@@ -107,11 +110,11 @@ module rsc_map_recursion_fh
   localparam int unsigned ACQUIRE = 0;
   localparam int unsigned TESTED = 1;
 
-  logic [1:0] pass_valid;
+  logic [1:0][STEPS-1:0] pass_valid;
   logic [1:0] pass_init;
   map_start_e [1:0] pass_start;
-  llr_t [1:0] pass_llr_a;
-  llr_t [1:0] pass_llr_b;
+  llr_t [1:0][STEPS-1:0] pass_llr_a;
+  llr_t [1:0][STEPS-1:0] pass_llr_b;
   pm_t [1:0][M_MAX-1:0] pass_metric;
   logic [1:0][MAP_REACH_W-1:0] pass_reach;
 
@@ -123,13 +126,14 @@ module rsc_map_recursion_fh
 
   for (genvar r = 0; r < 2; r++) begin : g_recursion
     if (r == TESTED || HANDOVER) begin : g_run
-      logic unused_acs;
-      logic [MAP_LABELS-1:0][LLR_W-1:0] unused_cost;
-      pm_t [M_MAX-1:0] unused_read;
-      logic [MAP_REACH_W-1:0] unused_read_reach;
+      logic [STEPS-1:0] unused_acs;
+      logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] unused_cost;
+      pm_t [STEPS-1:0][M_MAX-1:0] unused_read;
+      logic [STEPS-1:0][MAP_REACH_W-1:0] unused_read_reach;
 
       rsc_map_recursion #(
-          .BACKWARD(BACKWARD)
+          .BACKWARD(BACKWARD),
+          .STEPS   (STEPS)
       ) u_recursion (
           .clk            (clk),
           .rst_n          (rst_n),
