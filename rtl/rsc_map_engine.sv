@@ -101,6 +101,7 @@ module rsc_map_engine
   count_t stream_length;
   group_t tick_count;
   logic new_stream;
+  logic new_phase;
   logic [STEPS-1:0] step_take;
   count_t [STEPS-1:0] step_position;
   count_t length_after;
@@ -120,6 +121,7 @@ module rsc_map_engine
         first_slot = slot;
       end
     end
+    new_phase = first_slot != 0;
     in_stream = new_stream || (stream_open && !stream_ended);
     ended = 1'b0;
     written = new_stream ? '0 : stream_length;
@@ -492,6 +494,9 @@ module rsc_map_engine
   logic [STEPS-1:0] result_valid;
   map_alpha_t [STEPS-1:0] alpha_read;
   map_result_t [STEPS-1:0] deliver_result;
+  logic [STEPS-1:0] group_valid;
+  logic [STEPS-1:0] group_final;
+  map_result_t [STEPS-1:0] group_result;
 
   assign alpha_address  = line_reverse[ALPHA_STAGE] ? ~line_offset[ALPHA_STAGE] : line_offset[ALPHA_STAGE];
   assign output_address = line_reverse[OUTPUT_STAGE] ? ~line_offset[OUTPUT_STAGE] : line_offset[OUTPUT_STAGE];
@@ -560,36 +565,86 @@ module rsc_map_engine
         .read_data    (deliver_result[index])
     );
 
-    // Deliver the oldest window
+    // Take the results of the oldest window, and mark the last one of the stream
     always_ff @(posedge clk) begin
       if (!rst_n || drop) begin
-        siso.out_valid[index] <= 1'b0;
+        group_valid[index] <= 1'b0;
+        group_final[index] <= 1'b0;
       end else begin
-        siso.out_valid[index] <= line_deliver[OUTPUT_STAGE][index];
+        group_valid[index] <= line_deliver[OUTPUT_STAGE][index];
+        group_final[index] <= line_final[OUTPUT_STAGE] &&
+            line_deliver[OUTPUT_STAGE] >> index == STEPS'(1);
       end
     end
 
     always_ff @(posedge clk) begin
       if (line_deliver[OUTPUT_STAGE][index]) begin
-        siso.out_tag[index] <= deliver_result[index].tag;
-        siso.out_hard_m[index] <= deliver_result[index].hard_m;
-        siso.out_hard_c[index] <= deliver_result[index].hard_c;
-        siso.out_ext_a[index] <= deliver_result[index].ext_a;
-        siso.out_ext_b[index] <= deliver_result[index].ext_b;
+        group_result[index] <= deliver_result[index];
       end
     end
+  end
+
+  // Deliver each result in the slot that its step had. In a stream that began with the second
+  // step of a clock every group spans two clocks, so the first result of a group leaves at once
+  // and the second one clock later, and every other result waits one clock too. Every result
+  // then leaves the same number of clocks after its step.
+  logic [STEPS-1:0] slot_valid;
+  logic [STEPS-1:0] slot_final;
+  map_result_t [STEPS-1:0] slot_result;
+
+  if (STEPS == 1) begin : g_direct
+    logic unused_phase;
+
+    assign unused_phase = new_phase;
+    assign slot_valid   = group_valid;
+    assign slot_final   = group_final;
+    assign slot_result  = group_result;
+  end else begin : g_align
+    logic stream_phase;
+    logic [STEPS-1:0] held_valid;
+    logic [STEPS-1:0] held_final;
+    map_result_t [STEPS-1:0] held_result;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stream_phase <= 1'b0;
+      end else if (new_stream) begin
+        stream_phase <= new_phase;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || drop) begin
+        held_valid <= '0;
+        held_final <= '0;
+      end else begin
+        held_valid <= group_valid;
+        held_final <= group_final;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      held_result <= group_result;
+    end
+
+    assign slot_valid  = stream_phase ? {group_valid[0], held_valid[1]} : held_valid;
+    assign slot_final  = stream_phase ? {group_final[0], held_final[1]} : held_final;
+    assign slot_result = stream_phase ? {group_result[0], held_result[1]} : held_result;
+  end
+
+  for (genvar slot = 0; slot < STEPS; slot++) begin : g_output
+    assign siso.out_valid[slot]  = slot_valid[slot];
+    assign siso.out_tag[slot]    = slot_result[slot].tag;
+    assign siso.out_hard_m[slot] = slot_result[slot].hard_m;
+    assign siso.out_hard_c[slot] = slot_result[slot].hard_c;
+    assign siso.out_ext_a[slot]  = slot_result[slot].ext_a;
+    assign siso.out_ext_b[slot]  = slot_result[slot].ext_b;
   end
 
   // Stay busy from the first step until the last result has left
   logic out_final;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || drop) begin
-      out_final <= 1'b0;
-    end else begin
-      out_final <= line_final[OUTPUT_STAGE];
-    end
-  end
+  assign out_final = |(slot_valid & slot_final);
 
   always_ff @(posedge clk) begin
     if (!rst_n || siso.kill) begin

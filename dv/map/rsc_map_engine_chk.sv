@@ -84,6 +84,7 @@ module rsc_map_engine_chk
   logic [STEPS-1:0] step_stray;
   count_t [STEPS-1:0] in_position;
   logic any_first;
+  logic first_phase;
   logic ended_after;
   count_t length_after;
 
@@ -101,6 +102,7 @@ module rsc_map_engine_chk
         first_slot = slot;
       end
     end
+    first_phase = first_slot != 0;
     open = stream_open && !stream_ended;
     ended_after = stream_ended;
     length_after = length;
@@ -257,9 +259,37 @@ module rsc_map_engine_chk
     end
   end
 
+  // Give each result the slot of its step. A group of a stream that began on the second step of
+  // a clock leaves its first result at once and its second one clock later, and every group of
+  // another stream leaves one clock later.
+  logic [STEPS-1:0] due_slot;
+
+  if (STEPS == 1) begin : g_due_direct
+    assign due_slot = due[PIPELINE-1];
+  end else begin : g_due_align
+    logic stream_phase;
+    logic [STEPS-1:0] due_held;
+
+    always_ff @(posedge clk) begin
+      if (any_first && !kill) begin
+        stream_phase <= first_phase;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || drop) begin
+        due_held <= '0;
+      end else begin
+        due_held <= due[PIPELINE-1];
+      end
+    end
+
+    assign due_slot = stream_phase ? {due[PIPELINE-1][0], due_held[1]} : due_held;
+  end
+
   a_result_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == due[PIPELINE-1])
-  else $error("results %b where %b were due", out_valid, due[PIPELINE-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == due_slot)
+  else $error("results %b where %b were due", out_valid, due_slot);
 
   a_tick :
   assert property (@(posedge clk) disable iff (!rst_n) tick == $past(advance))

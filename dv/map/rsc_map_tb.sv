@@ -80,6 +80,7 @@ module rsc_map_tb
   logic [STEPS-1:0][STREAM_W-1:0] drive_stream;
   int stream_steps;
   int stream_taken;
+  int stream_phase;
   bit stream_open;
   bit stream_ended;
   int first_cycle;
@@ -136,26 +137,30 @@ module rsc_map_tb
     streams++;
   endfunction
 
+  // A result takes the slot of its step. At two steps a clock the first result of a group that
+  // spans two clocks leaves at once and every other result one clock later.
   function automatic void compare(result_t want, int slot);
     int got_tag;
     int step;
     int group;
-    step  = stream_steps - pending.size() - 1;
+    int wait_clocks;
+    step = stream_steps - pending.size() - 1;
     group = step / STEPS;
+    wait_clocks = (STEPS == 1 || (stream_phase == 1 && step % STEPS == 0)) ? 0 : 1;
     if (advance_cycle.size() <= group + DELAY_ADVANCES) begin
       error($sformatf(
             "stream %0d step %0d leaves before %0d ticks", want.stream, step, DELAY_ADVANCES));
-    end else if (int'(cycle) != advance_cycle[group+DELAY_ADVANCES] + PIPELINE_CLOCKS) begin
+    end else if (int'(cycle) != advance_cycle[group+DELAY_ADVANCES] + PIPELINE_CLOCKS + wait_clocks) begin
       error($sformatf(
             "stream %0d step %0d leaves %0d clocks after its %0dth tick, not %0d",
             want.stream,
             step,
             int'(cycle) - advance_cycle[group+DELAY_ADVANCES],
             DELAY_ADVANCES,
-            PIPELINE_CLOCKS
+            PIPELINE_CLOCKS + wait_clocks
             ));
     end
-    if (slot != step % STEPS) begin
+    if (slot != (step + stream_phase) % STEPS) begin
       error($sformatf(
             "stream %0d step %0d leaves as result %0d of its clock", want.stream, step, slot));
     end
@@ -232,6 +237,7 @@ module rsc_map_tb
       for (int slot = 0; slot < STEPS; slot++) begin
         if (siso.in_valid[slot] && siso.in_first[slot]) begin
           open_stream(int'(drive_stream[slot]));
+          stream_phase = slot;
           ended_before = 1'b0;
           ticked = 1'b0;
         end
