@@ -137,7 +137,9 @@ module rsc_map_engine
     ended_after  = new_stream ? ended : stream_ended || ended;
   end
 
-  // Tick once a group of STEPS steps is written, and on every clock after the stream's end
+  // Tick once a group of STEPS steps is written and on every clock after the stream's end. A short
+  // last group ticks with its end step where the rest of the group would have shared its clock,
+  // and otherwise on the next clock, so the ticks keep the clocks of a stream without gaps.
   logic group_done;
   logic tick;
   group_t position;
@@ -149,7 +151,10 @@ module rsc_map_engine
   always_comb begin
     group_done = 1'b0;
     for (int slot = 0; slot < STEPS; slot++) begin
-      if (step_take[slot] && group_index(step_position[slot][MAP_OFFSET_W-1:0]) == STEPS - 1) begin
+      logic group_last;
+
+      group_last = group_index(step_position[slot][MAP_OFFSET_W-1:0]) == STEPS - 1;
+      if (step_take[slot] && (group_last || (step[slot].stream_end && slot + 1 < STEPS))) begin
         group_done = 1'b1;
       end
     end

@@ -206,7 +206,8 @@ module rsc_map_engine_chk
   else $error("busy %0d with %0d of %0d steps delivered", busy, delivered, length);
 
   // Check that each group of results leaves 4L steps of ticks and the fixed pipeline after its
-  // group. A tick comes with the last step of a group and on every clock after the stream end.
+  // group. A tick comes with the last step of a group, with an end step that has a later slot of
+  // its clock free, and on every clock after the stream end.
   count_t ticks;
   logic ticking;
   logic advance;
@@ -217,7 +218,8 @@ module rsc_map_engine_chk
   always_comb begin
     advance = !kill && ticking && stream_ended && !any_first;
     for (int slot = 0; slot < STEPS; slot++) begin
-      if (step_in_stream[slot] && (int'(in_position[slot]) % STEPS) == STEPS - 1) begin
+      if (step_in_stream[slot] && ((int'(in_position[slot]) % STEPS) == STEPS - 1 ||
+          (in_end[slot] && slot + 1 < STEPS))) begin
         advance = 1'b1;
       end
     end

@@ -11,9 +11,11 @@ module rsc_map_tb
   localparam longint unsigned WATCHDOG_CLOCKS = 20_000_000;
   localparam int unsigned RESET_CLOCKS = 3;
   localparam int unsigned QUIET_CLOCKS = 8;
-  // A result leaves 4L steps of ticks plus the pipeline after its group of STEPS steps
+  // A result leaves 4L steps of ticks plus the pipeline after its group of STEPS steps, which in
+  // a stream without gaps is a fixed number of clocks after the step, in the slot of the step
   localparam int unsigned DELAY_ADVANCES = 4 * MAP_WINDOW / STEPS;
   localparam int unsigned PIPELINE_CLOCKS = 9;
+  localparam int unsigned GRID_CLOCKS = DELAY_ADVANCES + PIPELINE_CLOCKS + (STEPS - 1);
   localparam int unsigned DRAIN_LIMIT = DELAY_ADVANCES + PIPELINE_CLOCKS + 64;
   // Busy falls the clock after the last result, and within this many clocks of a kill or reset
   localparam int unsigned BUSY_TAIL = 4;
@@ -81,6 +83,10 @@ module rsc_map_tb
   int stream_steps;
   int stream_taken;
   int stream_phase;
+  bit stream_gap;
+  int arrival_cycle[$];
+  int arrival_slot[$];
+  int grid_checked = 0;
   bit stream_open;
   bit stream_ended;
   int first_cycle;
@@ -132,8 +138,11 @@ module rsc_map_tb
     end
     stream_steps = pending.size();
     stream_taken = 0;
-    stream_open  = 1'b1;
-    first_cycle  = int'(cycle);
+    stream_gap   = 1'b0;
+    arrival_cycle.delete();
+    arrival_slot.delete();
+    stream_open = 1'b1;
+    first_cycle = int'(cycle);
     streams++;
   endfunction
 
@@ -163,6 +172,20 @@ module rsc_map_tb
     if (slot != (step + stream_phase) % STEPS) begin
       error($sformatf(
             "stream %0d step %0d leaves as result %0d of its clock", want.stream, step, slot));
+    end
+    if (!stream_gap && step < arrival_cycle.size()) begin
+      grid_checked++;
+      if (int'(cycle) - arrival_cycle[step] != GRID_CLOCKS || slot != arrival_slot[step]) begin
+        error($sformatf(
+              "stream %0d step %0d of slot %0d leaves in slot %0d %0d clocks after it, not %0d",
+              want.stream,
+              step,
+              arrival_slot[step],
+              slot,
+              int'(cycle) - arrival_cycle[step],
+              GRID_CLOCKS
+              ));
+      end
     end
     got_tag = int'(siso.out_tag[slot]);
     if (got_tag != want.tag || int'(siso.out_hard_m[slot]) != want.hm ||
@@ -231,7 +254,9 @@ module rsc_map_tb
         drop_pending("a kill");
       end
 
-      // Count ticks: the last step of every group of STEPS and every clock after the stream end
+      // Count ticks: the last step of every group of STEPS, an end step before the last slot of its
+      // clock and every clock after the end.
+      // A slot without a step while the stream runs is a gap.
       ended_before = stream_ended;
       ticked = 1'b0;
       for (int slot = 0; slot < STEPS; slot++) begin
@@ -241,9 +266,14 @@ module rsc_map_tb
           ended_before = 1'b0;
           ticked = 1'b0;
         end
+        if (stream_open && !stream_ended && !siso.in_valid[slot] && !siso.kill) begin
+          stream_gap = 1'b1;
+        end
         if (siso.in_valid[slot] && stream_open && !stream_ended) begin
+          arrival_cycle.push_back(int'(cycle));
+          arrival_slot.push_back(slot);
           stream_taken++;
-          if (stream_taken % STEPS == 0) begin
+          if (stream_taken % STEPS == 0 || (siso.in_end[slot] && slot + 1 < STEPS)) begin
             ticked = 1'b1;
           end
           if (siso.in_end[slot]) begin
@@ -534,6 +564,9 @@ module rsc_map_tb
       $display("rsc_map_tb: %0d clocks of %0d steps, %0d clocks of one step", full_clocks, STEPS,
                single_clocks);
     end
+    $display(
+        "rsc_map_tb: %0d results of streams without gaps checked for %0d clocks in the slot of their step",
+        grid_checked, GRID_CLOCKS);
     if (checked == 0) begin
       error("no result checked");
     end
