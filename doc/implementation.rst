@@ -186,6 +186,16 @@ memory is mapped on request, so each of its 16 banks of 33 words is one 64x64 ma
 33 parity flops. Its 16 macros take 0.81 mm^2 in ``make synth BUILD=large``, where the flops of the earlier tree took
 140,963 cells (3.13 mm^2).
 
+At two steps a clock every bank of the frame buffers and of the two extrinsic arrays has two ports, port A for the
+first step of a clock and port B for the second. ``rsc_ram`` with ``PORTS`` = 2 builds such a bank from the dual-port
+1024x16 macro (``RM_IHPSG13_2P_1024x16_c2_bm_bist``) and puts the words past the macro rows into a dual-port row of
+flops, so a bank of the large build (1,025 words of 14 bits with parity) is one macro and one flop row. Parity is kept
+per lane on both ports. The macro has no conflict handling, so two writes to one word in one clock would corrupt it. The
+S writes of one step go to S different banks, and the two steps of a clock never share an offset, but two lanes of one
+pair word can be written in the same clock, one by each step. ``rsc_ext_mem`` therefore compares the two ports'
+addresses of each bank and merges such a pair into one port A write with both lane masks. The bound checker of the
+wrapper asserts that no two writes to one word and no write and read of one word on the two ports meet in a clock.
+
 Layout
 ------
 

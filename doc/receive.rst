@@ -178,12 +178,16 @@ symbols after the start of the next marker before the last frame of a transmissi
 LLR store
 ---------
 
-The store has two frame buffers of ``S`` banks each. Each bank holds ``N_MAX / S`` words (2,049 on the large build, 8,196
-on the small build) of one 6-bit LLR with its parity bit, behind the ``rsc_ram`` wrapper. Symbol ``i`` of a frame goes to
-bank ``i div W`` at offset ``i mod W``, which the store counts without a divide. Buffers are used in turn. One is written
-while the head frame's buffer is read, and no buffer is ever written and read in the same clock. Every one of the ``N``
-words of a frame is written before the frame is queued, including the padding of a short frame, so a read of a frame
-never returns a word that this frame did not write.
+The store has two frame buffers of ``S`` banks each, behind the ``rsc_ram`` wrapper. Symbol ``i`` of a frame goes to bank
+``i div W`` at symbol offset ``i mod W``, which the store counts without a divide. With one step a clock (``STEPS`` = 1)
+each bank holds ``N_MAX / S`` words (8,196 on the small build) of one 6-bit LLR with its parity bit. With two steps a
+clock (``STEPS`` = 2) each word holds the symbols at offsets ``2w`` and ``2w + 1`` with a parity bit each, so a bank of
+the large build is 1,025 words of 14 bits in one dual-port macro and a row of flops. The synchronizer writes one symbol
+per clock through port A with a lane mask, and the decoder reads through both ports.
+
+Buffers are used in turn. One is written while the head frame's buffer is read, and no buffer is ever written and read in
+the same clock. Every one of the ``N`` symbols of a frame is written before the frame is queued, including the padding of
+a short frame, so a read of a frame never returns a symbol that this frame did not write.
 
 The record queue holds up to 4 records in arrival order. A frame record owns its buffer until it is popped. A loss record
 owns no buffer. When both buffers hold frames that have not been popped, no new frame can start and the input stops.
@@ -191,24 +195,26 @@ owns no buffer. When both buffers hold frames that have not been popped, no new 
 Decoder port
 ~~~~~~~~~~~~
 
-The job engine and the decoder see the store through ``rsc_llr_rd_if``.
+The job engine and the decoder see the store through ``rsc_llr_rd_if``. The read signals come once per port, port A
+(index 0) for the first step of a clock and port B (index 1) for the second.
 
-=================  =========  =====  ===========================================================================
-Signal             Direction  Width  Meaning
-=================  =========  =====  ===========================================================================
-``rec_valid``      out        1      a record is at the head of the queue
-``rec``            out        29     head record (``frame_rec_t``)
-``rec_pop``        in         1      one-clock pulse that drops the head record and releases its buffer
-``rd_en``          in         1      read the head frame at ``rd_offset`` in all ``S`` banks
-``rd_offset``      in         15     word offset, below ``W`` of the frame
-``rd_valid``       out        1      read data valid, two clocks after ``rd_en``
-``rd_llr``         out        6 x S  LLR of bank ``t`` at the offset, that is frame symbol ``t * W + offset``
-``rd_parity_err``  out        1      a bank returned a parity error with this read
-``rd_err_bank``    out        3      lowest bank with a parity error
-=================  =========  =====  ===========================================================================
+=================  =========  =============  ===================================================================
+Signal             Direction  Width          Meaning
+=================  =========  =============  ===================================================================
+``rec_valid``      out        1              a record is at the head of the queue
+``rec``            out        29             head record (``frame_rec_t``)
+``rec_pop``        in         1              one-clock pulse that drops the head record and releases its buffer
+``rd_en``          in         STEPS          read the head frame at the port's ``rd_offset`` in all ``S`` banks
+``rd_offset``      in         15 x STEPS     symbol offset of each port, below ``W`` of the frame
+``rd_valid``       out        STEPS          read data valid, two clocks after ``rd_en`` of the same port
+``rd_llr``         out        6 x S x STEPS  LLR of bank ``t`` at the port's offset, frame symbol ``t * W + offset``
+``rd_parity_err``  out        STEPS          a bank returned a parity error with this port's read
+``rd_err_bank``    out        3 x STEPS      lowest bank with a parity error on the port
+=================  =========  =============  ===================================================================
 
 You may read only while ``rec_valid`` is high and the head record is a frame record, and only offsets below the frame's
-``W``. Reads may be issued in any order, one per clock.
+``W``. Reads may be issued in any order, one per port and clock, and both ports may read the same word. A parity error
+is reported only for the symbol that a port read.
 
 Configuration and events
 ------------------------
