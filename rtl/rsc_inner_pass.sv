@@ -4,6 +4,7 @@ module rsc_inner_pass
   import rsc_pkg::*;
 #(
     parameter int unsigned S = 8,
+    parameter int unsigned STEPS = 1,
     localparam int unsigned LANE_W = (S > 1) ? $clog2(S) : 1,
     localparam int unsigned WORD_W = EXT_OFF_W - 1
 ) (
@@ -19,20 +20,20 @@ module rsc_inner_pass
     output logic          done,
 
     // Owned input decisions of the half, in step order per lane
-    input logic [S-1:0] own_valid,
-    input logic [S-1:0] own_hard_m,
+    input logic [S-1:0][STEPS-1:0] own_valid,
+    input logic [S-1:0][STEPS-1:0] own_hard_m,
 
-    // Inner-order extrinsics from E_o2i
-    output logic [     S-1:0]                 o2i_req,
-    output logic [WORD_W-1:0]                 o2i_addr,
-    input  logic [     S-1:0][EXT_PAIR_W-1:0] o2i_rdata,
-    input  logic [     S-1:0][           1:0] o2i_parity_err,
+    // Inner-order extrinsics from E_o2i, one port per step
+    output logic [STEPS-1:0][     S-1:0]                 o2i_req,
+    output logic [STEPS-1:0][WORD_W-1:0]                 o2i_addr,
+    input  logic [STEPS-1:0][     S-1:0][EXT_PAIR_W-1:0] o2i_rdata,
+    input  logic [STEPS-1:0][     S-1:0][           1:0] o2i_parity_err,
 
     // Corrected extrinsics to E_i2o
-    output logic [S-1:0]                 i2o_req,
-    output logic [S-1:0][    WORD_W-1:0] i2o_addr,
-    output logic [S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
-    output logic [S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
+    output logic [STEPS-1:0][S-1:0]                 i2o_req,
+    output logic [STEPS-1:0][S-1:0][    WORD_W-1:0] i2o_addr,
+    output logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
+    output logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
 
     // Parity errors
     output logic                     parity_err,
@@ -40,8 +41,8 @@ module rsc_inner_pass
     output logic    [AXI_ADDR_W-1:0] parity_addr
 );
 
-  localparam int unsigned WARMUP = TB_DEPTH;
-  localparam int unsigned WARMUP_W = $clog2(WARMUP + 1);
+  localparam int unsigned WARMUP_CLOCKS = TB_DEPTH / STEPS;
+  localparam int unsigned WARMUP_W = $clog2(WARMUP_CLOCKS + 1);
   localparam int unsigned CHAIN_W = $clog2(S + 1);
 
   typedef logic [STATE_W-1:0] column_t;
@@ -85,9 +86,24 @@ module rsc_inner_pass
 
   // Walk the unit states along zero-output edges for W steps while the half runs
   logic [W_W-1:0] phi_count;
+  logic [W_W-1:0] phi_count_next;
+  column_t [NU_MAX-1:0] phi_next;
   logic phi_ready;
 
   assign phi_ready = phi_count == der.w;
+
+  always_comb begin
+    phi_next = phi;
+    phi_count_next = phi_count;
+    for (int k = 0; k < STEPS; k++) begin
+      if (phi_count_next != der.w) begin
+        for (int c = 0; c < NU_MAX; c++) begin
+          phi_next[c] = zero_step(phi_next[c]) [STATE_W-1:0];
+        end
+        phi_count_next = phi_count_next + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,10 +115,8 @@ module rsc_inner_pass
       end
       phi_count <= '0;
     end else if (!phi_ready) begin
-      for (int k = 0; k < NU_MAX; k++) begin
-        phi[k] <= zero_step(phi[k]) [STATE_W-1:0];
-      end
-      phi_count <= phi_count + 1'b1;
+      phi       <= phi_next;
+      phi_count <= phi_count_next;
     end
   end
 
@@ -116,7 +130,12 @@ module rsc_inner_pass
       end_state <= '0;
     end else begin
       for (int t = 0; t < S; t++) begin
-        if (own_valid[t]) end_state[t] <= input_step(end_state[t], own_hard_m[t]);
+        logic [STATE_W-1:0] state;
+        state = end_state[t];
+        for (int r = 0; r < STEPS; r++) begin
+          if (own_valid[t][r]) state = input_step(state, own_hard_m[t][r]);
+        end
+        end_state[t] <= state;
       end
     end
   end
@@ -127,11 +146,26 @@ module rsc_inner_pass
   logic [STATE_W-1:0] chain_state;
   logic [STATE_W-1:0] chain_next;
   logic [S-1:0][STATE_W-1:0] walk_state;
+  logic [S-1:0][STEPS:0][STATE_W-1:0] walk_ahead;
+  logic [S-1:0][STEPS-1:0] walk_flip;
   logic pass_run;
   logic pass_go;
 
   assign chain_next = end_state[LANE_W'(chain_index-1'b1)] ^ phi_apply(chain_state);
   assign pass_go = chaining && phi_ready && chain_index == CHAIN_W'(S);
+
+  // Follow the zero-output walk over the steps of a clock, taking the input bit of each edge
+  always_comb begin
+    for (int t = 0; t < S; t++) begin
+      walk_ahead[t][0] = walk_state[t];
+      for (int k = 0; k < STEPS; k++) begin
+        logic [STATE_W:0] edge_taken;
+        edge_taken         = zero_step(walk_ahead[t][k]);
+        walk_ahead[t][k+1] = edge_taken[STATE_W-1:0];
+        walk_flip[t][k]    = edge_taken[STATE_W];
+      end
+    end
+  end
 
   // Run the chain, then step the zero-output walk of each lane with the pass
   always_ff @(posedge clk) begin
@@ -157,7 +191,7 @@ module rsc_inner_pass
       end
     end else if (pass_run) begin
       for (int t = 0; t < S; t++) begin
-        walk_state[t] <= zero_step(walk_state[t]) [STATE_W-1:0];
+        walk_state[t] <= walk_ahead[t][STEPS];
       end
     end
   end
@@ -166,14 +200,14 @@ module rsc_inner_pass
   logic [WARMUP_W-1:0] warm_count;
   logic qpp_advance;
   logic qpp_active;
-  logic [S-1:0][LANE_W-1:0] qpp_bank;
-  logic [W_W-1:0] qpp_offset;
+  logic [STEPS-1:0][S-1:0][LANE_W-1:0] qpp_bank;
+  logic [STEPS-1:0][W_W-1:0] qpp_offset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       warm_count <= '0;
     end else if (load) begin
-      warm_count <= WARMUP_W'(WARMUP);
+      warm_count <= WARMUP_W'(WARMUP_CLOCKS);
     end else if (warm_count != '0) begin
       warm_count <= warm_count - 1'b1;
     end
@@ -182,7 +216,8 @@ module rsc_inner_pass
   assign qpp_advance = (warm_count != '0 && !load) || pass_run;
 
   rsc_qpp_gen #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_qpp (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -200,11 +235,20 @@ module rsc_inner_pass
       .offset          (qpp_offset)
   );
 
-  // Read every bank at local offsets 0 to W-1
+  // Read every bank at local offsets 0 to W-1, the first step of a clock on port A
   logic [W_W-1:0] position;
+  logic [STEPS-1:0][W_W-1:0] step_position;
+  logic [STEPS-1:0] step_run;
   logic last_position;
 
-  assign last_position = position == der.w - 1'b1;
+  always_comb begin
+    for (int k = 0; k < STEPS; k++) begin
+      step_position[k] = position + W_W'(k);
+      step_run[k]      = pass_run && step_position[k] < der.w;
+    end
+  end
+
+  assign last_position = {1'b0, position} + (W_W + 1)'(STEPS) >= {1'b0, der.w};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -216,89 +260,99 @@ module rsc_inner_pass
       pass_run <= 1'b1;
       position <= '0;
     end else if (pass_run) begin
-      position <= position + 1'b1;
+      position <= position + W_W'(STEPS);
       if (last_position) pass_run <= 1'b0;
     end
   end
 
-  assign o2i_req  = pass_run ? '1 : '0;
-  assign o2i_addr = WORD_W'(position >> 1);
+  always_comb begin
+    for (int k = 0; k < STEPS; k++) begin
+      o2i_req[k]  = step_run[k] ? '1 : '0;
+      o2i_addr[k] = WORD_W'(step_position[k] >> 1);
+    end
+  end
 
   // Take the read data as the array registers it, then select and negate
-  logic read_valid;
+  logic [STEPS-1:0] read_valid;
   logic read_last;
-  logic read_odd;
-  logic [WORD_W-1:0] read_word;
-  logic [S-1:0] read_flip;
-  logic [S-1:0][LANE_W-1:0] read_bank;
-  logic [W_W-1:0] read_offset;
-  logic data_valid;
+  logic [STEPS-1:0] read_odd;
+  logic [STEPS-1:0][WORD_W-1:0] read_word;
+  logic [STEPS-1:0][S-1:0] read_flip;
+  logic [STEPS-1:0][S-1:0][LANE_W-1:0] read_bank;
+  logic [STEPS-1:0][W_W-1:0] read_offset;
+  logic [STEPS-1:0] data_valid;
   logic data_last;
-  logic data_odd;
-  logic [WORD_W-1:0] data_word;
-  logic [S-1:0] data_flip;
-  logic [S-1:0][LANE_W-1:0] data_bank;
-  logic [W_W-1:0] data_offset;
-  logic [S-1:0] o2i_bad;
-  logic write_valid;
+  logic [STEPS-1:0] data_odd;
+  logic [STEPS-1:0][WORD_W-1:0] data_word;
+  logic [STEPS-1:0][S-1:0] data_flip;
+  logic [STEPS-1:0][S-1:0][LANE_W-1:0] data_bank;
+  logic [STEPS-1:0][W_W-1:0] data_offset;
+  logic [STEPS-1:0][S-1:0] o2i_bad;
+  logic [STEPS-1:0] write_valid;
   logic write_last;
-  llr_t [S-1:0] write_value;
-  logic [S-1:0][LANE_W-1:0] write_bank;
-  logic [W_W-1:0] write_offset;
+  llr_t [STEPS-1:0][S-1:0] write_value;
+  logic [STEPS-1:0][S-1:0][LANE_W-1:0] write_bank;
+  logic [STEPS-1:0][W_W-1:0] write_offset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_valid  <= 1'b0;
+      read_valid  <= '0;
       read_last   <= 1'b0;
-      data_valid  <= 1'b0;
+      data_valid  <= '0;
       data_last   <= 1'b0;
-      write_valid <= 1'b0;
+      write_valid <= '0;
       write_last  <= 1'b0;
     end else begin
-      read_valid  <= pass_run && !kill;
+      read_valid  <= kill ? '0 : step_run;
       read_last   <= pass_run && !kill && last_position;
-      data_valid  <= read_valid && !kill;
+      data_valid  <= kill ? '0 : read_valid;
       data_last   <= read_last && !kill;
       // Drop every lane's write of a failing read, because the lanes write together
-      write_valid <= data_valid && !kill && o2i_bad == '0;
+      write_valid <= (kill || o2i_bad != '0) ? '0 : data_valid;
       write_last  <= data_last && !kill;
     end
   end
 
   always_ff @(posedge clk) begin
-    read_odd    <= position[0];
-    read_word   <= WORD_W'(position >> 1);
-    read_bank   <= qpp_bank;
-    read_offset <= qpp_offset;
-    for (int t = 0; t < S; t++) begin
-      read_flip[t] <= zero_step(walk_state[t]) [STATE_W];
+    for (int k = 0; k < STEPS; k++) begin
+      read_odd[k]    <= step_position[k][0];
+      read_word[k]   <= WORD_W'(step_position[k] >> 1);
+      read_bank[k]   <= qpp_bank[k];
+      read_offset[k] <= qpp_offset[k];
+      for (int t = 0; t < S; t++) begin
+        read_flip[k][t] <= walk_flip[t][k];
+      end
     end
     data_odd    <= read_odd;
     data_word   <= read_word;
     data_flip   <= read_flip;
     data_bank   <= read_bank;
     data_offset <= read_offset;
-    for (int t = 0; t < S; t++) begin
-      llr_t value;
-      value = data_odd ? o2i_rdata[t][EXT_PAIR_W-1-:LLR_W] : o2i_rdata[t][LLR_W-1:0];
-      write_value[t] <= data_flip[t] ? -value : value;
+    for (int k = 0; k < STEPS; k++) begin
+      for (int t = 0; t < S; t++) begin
+        llr_t value;
+        value = data_odd[k] ? o2i_rdata[k][t][EXT_PAIR_W-1-:LLR_W] : o2i_rdata[k][t][LLR_W-1:0];
+        write_value[k][t] <= data_flip[k][t] ? -value : value;
+      end
     end
     write_bank   <= data_bank;
     write_offset <= data_offset;
   end
 
-  // Write each lane to the bank of its interleaved position
+  // Write each lane to the bank of its interleaved position, through the port of its step
   always_comb begin
-    for (int b = 0; b < S; b++) begin
-      i2o_req[b] = 1'b0;
-      i2o_addr[b] = WORD_W'(write_offset >> 1);
-      i2o_wdata[b] = '0;
-      i2o_wmask[b] = write_offset[0] ? {{LLR_W{1'b1}}, {LLR_W{1'b0}}} :
-          {{LLR_W{1'b0}}, {LLR_W{1'b1}}};
-      for (int t = 0; t < S; t++) begin
-        if (write_valid && write_bank[t] == LANE_W'(b)) begin
-          i2o_req[b]   = 1'b1;
-          i2o_wdata[b] = {write_value[t], write_value[t]};
+    for (int k = 0; k < STEPS; k++) begin
+      for (int b = 0; b < S; b++) begin
+        i2o_req[k][b] = 1'b0;
+        i2o_addr[k][b] = WORD_W'(write_offset[k] >> 1);
+        i2o_wdata[k][b] = '0;
+        i2o_wmask[k][b] = write_offset[k][0] ? {{LLR_W{1'b1}}, {LLR_W{1'b0}}} :
+            {{LLR_W{1'b0}}, {LLR_W{1'b1}}};
+        for (int t = 0; t < S; t++) begin
+          if (write_valid[k] && write_bank[k][t] == LANE_W'(b)) begin
+            i2o_req[k][b]   = 1'b1;
+            i2o_wdata[k][b] = {write_value[k][t], write_value[k][t]};
+          end
         end
       end
     end
@@ -309,14 +363,16 @@ module rsc_inner_pass
     if (!rst_n) begin
       done <= 1'b0;
     end else begin
-      done <= write_valid && write_last && !kill;
+      done <= write_valid[0] && write_last && !kill;
     end
   end
 
   // Check parity of every word read
   always_comb begin
-    for (int b = 0; b < S; b++) begin
-      o2i_bad[b] = data_valid && o2i_parity_err[b][data_odd];
+    for (int k = 0; k < STEPS; k++) begin
+      for (int b = 0; b < S; b++) begin
+        o2i_bad[k][b] = data_valid[k] && o2i_parity_err[k][b][data_odd[k]];
+      end
     end
   end
 
@@ -328,13 +384,15 @@ module rsc_inner_pass
     end
   end
 
-  // Report the lowest bank in error
+  // Report the lowest bank in error, then the earlier step
   always_ff @(posedge clk) begin
     parity_mem  <= MEM_EXT_O2I;
     parity_addr <= '0;
     for (int b = S - 1; b >= 0; b--) begin
-      if (o2i_bad[b]) begin
-        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(data_word);
+      for (int k = STEPS - 1; k >= 0; k--) begin
+        if (o2i_bad[k][b]) begin
+          parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(data_word[k]);
+        end
       end
     end
   end

@@ -4,6 +4,7 @@ module rsc_inner_sched
   import rsc_pkg::*;
 #(
     parameter int unsigned S = 8,
+    parameter int unsigned STEPS = 1,
     localparam int unsigned LANE_W = (S > 1) ? $clog2(S) : 1,
     localparam int unsigned WORD_W = EXT_OFF_W - 1,
     localparam int unsigned SHIFT_W = 5
@@ -23,51 +24,51 @@ module rsc_inner_sched
     output logic                          done,
     output logic          [      N_W-1:0] corrected,
 
-    // Channel LLR store
-    output logic           llr_req,
-    output logic [W_W-1:0] llr_offset,
-    input  llr_t [  S-1:0] llr_data,
-    input  logic [  S-1:0] llr_parity_err,
+    // Channel LLR store, one port per step
+    output logic [STEPS-1:0]          llr_req,
+    output logic [STEPS-1:0][W_W-1:0] llr_offset,
+    input  llr_t [STEPS-1:0][  S-1:0] llr_data,
+    input  logic [STEPS-1:0][  S-1:0] llr_parity_err,
 
     // Prior reads from E_o2i
-    output logic [     S-1:0]                 o2i_req,
-    output logic [WORD_W-1:0]                 o2i_addr,
-    input  logic [     S-1:0][EXT_PAIR_W-1:0] o2i_rdata,
-    input  logic [     S-1:0][           1:0] o2i_parity_err,
+    output logic [STEPS-1:0][     S-1:0]                 o2i_req,
+    output logic [STEPS-1:0][WORD_W-1:0]                 o2i_addr,
+    input  logic [STEPS-1:0][     S-1:0][EXT_PAIR_W-1:0] o2i_rdata,
+    input  logic [STEPS-1:0][     S-1:0][           1:0] o2i_parity_err,
 
     // Extrinsic writes to E_i2o
-    output logic [S-1:0]                 i2o_req,
-    output logic [S-1:0][    WORD_W-1:0] i2o_addr,
-    output logic [S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
-    output logic [S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
+    output logic [STEPS-1:0][S-1:0]                 i2o_req,
+    output logic [STEPS-1:0][S-1:0][    WORD_W-1:0] i2o_addr,
+    output logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
+    output logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
 
     // Inner-order extrinsic writes to E_o2i
-    output logic [S-1:0]                 ord_req,
-    output logic [S-1:0][    WORD_W-1:0] ord_addr,
-    output logic [S-1:0][EXT_PAIR_W-1:0] ord_wdata,
-    output logic [S-1:0][EXT_PAIR_W-1:0] ord_wmask,
+    output logic [STEPS-1:0][S-1:0]                 ord_req,
+    output logic [STEPS-1:0][S-1:0][    WORD_W-1:0] ord_addr,
+    output logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] ord_wdata,
+    output logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] ord_wmask,
 
     // Engine steps
-    output logic [S-1:0]                 step_valid,
-    output logic [S-1:0]                 step_first,
-    output logic [S-1:0]                 step_known,
-    output logic [S-1:0]                 step_last,
-    output logic [S-1:0]                 step_end,
-    output logic [S-1:0]                 step_flush,
-    output llr_t [S-1:0]                 step_a,
-    output llr_t [S-1:0]                 step_b,
-    output logic [S-1:0][SISO_TAG_W-1:0] step_tag,
+    output logic [S-1:0][STEPS-1:0]                 step_valid,
+    output logic [S-1:0][STEPS-1:0]                 step_first,
+    output logic [S-1:0][STEPS-1:0]                 step_known,
+    output logic [S-1:0][STEPS-1:0]                 step_last,
+    output logic [S-1:0][STEPS-1:0]                 step_end,
+    output logic [S-1:0]                            step_flush,
+    output llr_t [S-1:0][STEPS-1:0]                 step_a,
+    output llr_t [S-1:0][STEPS-1:0]                 step_b,
+    output logic [S-1:0][STEPS-1:0][SISO_TAG_W-1:0] step_tag,
 
     // Engine results
-    input logic [S-1:0]                 res_valid,
-    input logic [S-1:0][SISO_TAG_W-1:0] res_tag,
-    input logic [S-1:0]                 res_hard,
-    input logic [S-1:0]                 res_hard_m,
-    input llr_t [S-1:0]                 res_ext,
+    input logic [S-1:0][STEPS-1:0]                 res_valid,
+    input logic [S-1:0][STEPS-1:0][SISO_TAG_W-1:0] res_tag,
+    input logic [S-1:0][STEPS-1:0]                 res_hard,
+    input logic [S-1:0][STEPS-1:0]                 res_hard_m,
+    input llr_t [S-1:0][STEPS-1:0]                 res_ext,
 
     // Owned input decisions in step order
-    output logic [S-1:0] own_valid,
-    output logic [S-1:0] own_hard_m,
+    output logic [S-1:0][STEPS-1:0] own_valid,
+    output logic [S-1:0][STEPS-1:0] own_hard_m,
 
     // Parity errors
     output logic                     parity_err,
@@ -77,29 +78,31 @@ module rsc_inner_sched
 
   localparam int unsigned WARMUP = TB_DEPTH;
   localparam int unsigned SWEEP_W = W_W + 1;
-  localparam int unsigned FLUSH_W = $clog2(TB_DEPTH);
+  localparam int unsigned FLUSH_CLOCKS = (TB_DEPTH - 1 + STEPS - 1) / STEPS;
+  localparam int unsigned FLUSH_W = $clog2(FLUSH_CLOCKS + 1);
+  localparam int unsigned COUNT_W = $clog2(S * STEPS + 1);
 
-  // Sweep position, j = offset + shift * W
+  // Sweep position of the clock's first step, j = offset + shift * W
   logic run;
   logic [SWEEP_W-1:0] count;
   logic [SWEEP_W-1:0] count_end;
   logic signed [SHIFT_W-1:0] shift;
   logic [W_W-1:0] offset;
+  logic [W_W:0] offset_next;
   logic [S-1:0] started;
-  logic last_pos;
-  logic [S-1:0][LANE_W-1:0] qpp_bank;
-  logic [W_W-1:0] qpp_offset;
+  logic final_clock;
+  logic [STEPS-1:0][S-1:0][LANE_W-1:0] qpp_bank;
+  logic [STEPS-1:0][W_W-1:0] qpp_offset;
   logic qpp_active;
+  logic [S-1:0][STEPS-1:0] lane_valid;
+  logic [S-1:0][STEPS-1:0] lane_first;
+  logic [S-1:0][STEPS-1:0] lane_first_pos;
+  logic [S-1:0][STEPS-1:0] lane_end_pos;
+  logic [S-1:0][STEPS-1:0] lane_stream_end;
 
-  logic [S-1:0] lane_valid;
-  logic [S-1:0] lane_first_pos;
-  logic [S-1:0] lane_end_pos;
-  logic [S-1:0] lane_stream_end;
-  logic owned;
-  logic final_pos;
-
-  assign count_end = SWEEP_W'(der.w) + SWEEP_W'(2 * WARMUP - 1);
-  assign last_pos  = count == count_end;
+  assign count_end   = SWEEP_W'(der.w) + SWEEP_W'(2 * WARMUP - 1);
+  assign final_clock = count + SWEEP_W'(STEPS) > count_end;
+  assign offset_next = {1'b0, offset} + (W_W + 1)'(STEPS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,23 +120,26 @@ module rsc_inner_sched
       offset  <= start_offset;
       started <= '0;
     end else if (run) begin
-      count <= count + 1'b1;
-      if (last_pos) begin
+      count <= count + SWEEP_W'(STEPS);
+      if (final_clock) begin
         run <= 1'b0;
       end
-      if (offset == der.w - 1'b1) begin
-        offset <= '0;
+      if (offset_next >= {1'b0, der.w}) begin
+        offset <= W_W'(offset_next - {1'b0, der.w});
         shift  <= shift + 1'b1;
       end else begin
-        offset <= offset + 1'b1;
+        offset <= W_W'(offset_next);
       end
-      started <= started | lane_valid;
+      for (int t = 0; t < S; t++) begin
+        started[t] <= started[t] | (|lane_valid[t]);
+      end
     end
   end
 
-  // Interleaver addresses of the current position
+  // Interleaver addresses of the clock's steps
   rsc_qpp_gen #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_qpp (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -151,34 +157,65 @@ module rsc_inner_sched
       .offset          (qpp_offset)
   );
 
-  // Place each lane in the trellis. With known starts every window begins at its own segment.
-  assign owned     = shift == '0;
-  assign final_pos = owned && offset == der.w - 1'b1;
+  // Place every step of the clock. A step that passes the end of a segment moves to the next one.
+  logic signed [SHIFT_W-1:0] step_shift[STEPS];
+  logic [STEPS-1:0][W_W-1:0] step_offset;
+  logic [STEPS-1:0] in_sweep;
+  logic [STEPS-1:0] sweep_end;
+  logic [STEPS-1:0] owned;
+  logic [STEPS-1:0] final_pos;
 
   always_comb begin
-    for (int t = 0; t < S; t++) begin
-      logic signed [SHIFT_W:0] segment;
-      logic window_start;
-      segment = (SHIFT_W + 1)'(t) + (SHIFT_W + 1)'(shift);
-      window_start = known_starts ? (shift >= 0) : (segment >= 0);
-      lane_valid[t] = run && window_start && segment < (SHIFT_W + 1)'(S);
-      lane_first_pos[t] = (known_starts ? (shift == 0) : (segment == 0)) && offset == '0;
-      lane_end_pos[t] = segment == (SHIFT_W + 1)'(S - 1) && offset == der.w - 1'b1;
-      lane_stream_end[t] = lane_valid[t] && (lane_end_pos[t] || last_pos);
+    for (int k = 0; k < STEPS; k++) begin
+      logic [W_W:0] sum;
+      sum = {1'b0, offset} + (W_W + 1)'(k);
+      if (sum >= {1'b0, der.w}) begin
+        step_offset[k] = W_W'(sum - {1'b0, der.w});
+        step_shift[k]  = shift + 1'b1;
+      end else begin
+        step_offset[k] = W_W'(sum);
+        step_shift[k]  = shift;
+      end
+      in_sweep[k]  = count + SWEEP_W'(k) <= count_end;
+      sweep_end[k] = count + SWEEP_W'(k) == count_end;
+      owned[k]     = step_shift[k] == '0;
+      final_pos[k] = owned[k] && step_offset[k] == der.w - 1'b1;
     end
   end
 
-  // Issue channel and prior reads
-  assign llr_req    = run;
-  assign llr_offset = offset;
-  assign o2i_addr   = WORD_W'(qpp_offset >> 1);
-
+  // Place each lane in the trellis. With known starts every window begins at its own segment.
   always_comb begin
-    for (int b = 0; b < S; b++) begin
-      o2i_req[b] = 1'b0;
-      for (int t = 0; t < S; t++) begin
-        if (lane_valid[t] && !first_iter && qpp_bank[t] == LANE_W'(b)) begin
-          o2i_req[b] = 1'b1;
+    for (int t = 0; t < S; t++) begin
+      logic earlier;
+      earlier = started[t];
+      for (int k = 0; k < STEPS; k++) begin
+        logic signed [SHIFT_W:0] segment;
+        logic window_start;
+        segment = (SHIFT_W + 1)'(t) + (SHIFT_W + 1)'(step_shift[k]);
+        window_start = known_starts ? (step_shift[k] >= 0) : (segment >= 0);
+        lane_valid[t][k] = run && in_sweep[k] && window_start && segment < (SHIFT_W + 1)'(S);
+        lane_first[t][k] = lane_valid[t][k] && !earlier;
+        lane_first_pos[t][k] = (known_starts ? (step_shift[k] == 0) : (segment == 0)) &&
+            step_offset[k] == '0;
+        lane_end_pos[t][k] = segment == (SHIFT_W + 1)'(S - 1) && step_offset[k] == der.w - 1'b1;
+        lane_stream_end[t][k] = lane_valid[t][k] && (lane_end_pos[t][k] || sweep_end[k]);
+        earlier |= lane_valid[t][k];
+      end
+    end
+  end
+
+  // Issue channel and prior reads, the first step on port A
+  always_comb begin
+    for (int k = 0; k < STEPS; k++) begin
+      llr_req[k]    = run && in_sweep[k];
+      llr_offset[k] = step_offset[k];
+      o2i_addr[k]   = WORD_W'(qpp_offset[k] >> 1);
+      for (int b = 0; b < S; b++) begin
+        o2i_req[k][b] = 1'b0;
+        for (int t = 0; t < S; t++) begin
+          if (lane_valid[t][k] && !first_iter && qpp_bank[k][t] == LANE_W'(b)) begin
+            o2i_req[k][b] = 1'b1;
+          end
         end
       end
     end
@@ -186,40 +223,47 @@ module rsc_inner_sched
 
   // Hold step flags for the read latency
   typedef struct packed {
-    logic [S-1:0]             valid;
-    logic [S-1:0]             o2i_req;
-    logic [S-1:0]             first;
-    logic [S-1:0]             known;
-    logic [S-1:0]             last;
-    logic [S-1:0]             stream_end;
-    logic                     owned;
-    logic                     final_step;
-    logic                     zero_prior;
-    logic [LANE_W-1:0]        shift;
-    logic [S-1:0][LANE_W-1:0] bank;
-    logic [W_W-1:0]           qpp_offset;
-    logic [W_W-1:0]           offset;
+    logic [S-1:0][STEPS-1:0]             valid;
+    logic [STEPS-1:0][S-1:0]             o2i_req;
+    logic [S-1:0][STEPS-1:0]             first;
+    logic [S-1:0][STEPS-1:0]             known;
+    logic [S-1:0][STEPS-1:0]             last;
+    logic [S-1:0][STEPS-1:0]             stream_end;
+    logic [STEPS-1:0]                    owned;
+    logic [STEPS-1:0]                    final_step;
+    logic                                zero_prior;
+    logic [STEPS-1:0][LANE_W-1:0]        shift;
+    logic [STEPS-1:0][S-1:0][LANE_W-1:0] bank;
+    logic [STEPS-1:0][W_W-1:0]           qpp_offset;
+    logic [STEPS-1:0][W_W-1:0]           offset;
   } read_stage_t;
 
   read_stage_t issued;
   read_stage_t [1:0] stage;
-  logic s1_llr_req;
-  logic s2_llr_req;
+  logic [STEPS-1:0] s1_llr_req;
+  logic [STEPS-1:0] s2_llr_req;
+  logic [STEPS-1:0][LANE_W-1:0] issued_shift;
+
+  always_comb begin
+    for (int k = 0; k < STEPS; k++) begin
+      issued_shift[k] = LANE_W'(step_shift[k]);
+    end
+  end
 
   assign issued = '{
           valid: lane_valid,
           o2i_req: o2i_req,
-          first: lane_valid & ~started,
-          known: lane_valid & ~started & lane_first_pos,
+          first: lane_first,
+          known: lane_first & lane_first_pos,
           last: lane_valid & lane_end_pos,
           stream_end: lane_stream_end,
           owned: owned,
           final_step: final_pos,
           zero_prior: first_iter,
-          shift: LANE_W'(shift),
+          shift: issued_shift,
           bank: qpp_bank,
           qpp_offset: qpp_offset,
-          offset: offset
+          offset: step_offset
       };
 
   // Shift the read stages, the second one waiting while the stores register their data
@@ -237,35 +281,41 @@ module rsc_inner_sched
   // Follow the channel reads for their parity check
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_llr_req <= 1'b0;
-      s2_llr_req <= 1'b0;
+      s1_llr_req <= '0;
+      s2_llr_req <= '0;
     end else begin
-      s1_llr_req <= run && !kill;
-      s2_llr_req <= s1_llr_req && !kill;
+      s1_llr_req <= kill ? '0 : llr_req;
+      s2_llr_req <= kill ? '0 : s1_llr_req;
     end
   end
 
-  // Route channel values by segment and priors through the crossbar
-  llr_t [S-1:0] lane_chan;
-  llr_t [S-1:0] lane_prior;
+  // Route channel values by segment and priors through one crossbar per step
+  llr_t [STEPS-1:0][S-1:0] step_prior;
+  llr_t [S-1:0][STEPS-1:0] lane_chan;
+  llr_t [S-1:0][STEPS-1:0] lane_prior;
+
+  for (genvar k = 0; k < STEPS; k++) begin : g_xbar
+    rsc_prior_xbar #(
+        .S(S)
+    ) u_xbar (
+        .zero (stage[1].zero_prior),
+        .lane (stage[1].qpp_offset[k][0]),
+        .bank (stage[1].bank[k]),
+        .rdata(o2i_rdata[k]),
+        .prior(step_prior[k])
+    );
+  end
 
   always_comb begin
     for (int t = 0; t < S; t++) begin
-      logic [LANE_W-1:0] source;
-      source       = LANE_W'(t) + stage[1].shift;
-      lane_chan[t] = llr_data[source];
+      for (int k = 0; k < STEPS; k++) begin
+        logic [LANE_W-1:0] source;
+        source           = LANE_W'(t) + stage[1].shift[k];
+        lane_chan[t][k]  = llr_data[k][source];
+        lane_prior[t][k] = step_prior[k][t];
+      end
     end
   end
-
-  rsc_prior_xbar #(
-      .S(S)
-  ) u_xbar (
-      .zero (stage[1].zero_prior),
-      .lane (stage[1].qpp_offset[0]),
-      .bank (stage[1].bank),
-      .rdata(o2i_rdata),
-      .prior(lane_prior)
-  );
 
   // Drop the step of every lane from a failing read until the next half. A channel read names
   // only its lowest failing bank, and the kill comes two clocks later, after the next step of a
@@ -281,7 +331,7 @@ module rsc_inner_sched
     end
   end
 
-  // Present one step per lane to the engines
+  // Present the steps of each lane to the engines
   logic [S-1:0][FLUSH_W-1:0] flush_left;
 
   always_ff @(posedge clk) begin
@@ -293,8 +343,8 @@ module rsc_inner_sched
       for (int t = 0; t < S; t++) begin
         if (kill) begin
           flush_left[t] <= '0;
-        end else if (step_valid[t] && step_last[t]) begin
-          flush_left[t] <= FLUSH_W'(TB_DEPTH - 1);
+        end else if (|(step_valid[t] & step_last[t])) begin
+          flush_left[t] <= FLUSH_W'(FLUSH_CLOCKS);
         end else if (flush_left[t] != '0) begin
           flush_left[t] <= flush_left[t] - 1'b1;
         end
@@ -302,7 +352,7 @@ module rsc_inner_sched
     end
   end
 
-  // Flush after the trellis end
+  // Flush after the trellis end, up to STEPS flush steps a clock
   always_comb begin
     for (int t = 0; t < S; t++) begin
       step_flush[t] = flush_left[t] != '0;
@@ -316,28 +366,36 @@ module rsc_inner_sched
     step_last  <= stage[1].last;
     step_end   <= stage[1].stream_end;
     for (int t = 0; t < S; t++) begin
-      inner_tag_t tag;
-      tag            = '0;
-      tag.half_id    = half_id;
-      tag.owned      = stage[1].owned;
-      tag.final_step = stage[1].final_step;
-      tag.chan_hard  = lane_chan[t][LLR_W-1];
-      tag.bank       = known_starts ? BANK_W'(t) : BANK_W'(stage[1].bank[t]);
-      tag.offset     = known_starts ? EXT_OFF_W'(stage[1].offset) : EXT_OFF_W'(stage[1].qpp_offset);
-      step_a[t]   <= lane_prior[t];
-      step_b[t]   <= lane_chan[t];
-      step_tag[t] <= tag;
+      for (int k = 0; k < STEPS; k++) begin
+        inner_tag_t tag;
+        tag = '0;
+        tag.half_id = half_id;
+        tag.owned = stage[1].owned[k];
+        tag.final_step = stage[1].final_step[k];
+        tag.chan_hard = lane_chan[t][k][LLR_W-1];
+        tag.bank = known_starts ? BANK_W'(t) : BANK_W'(stage[1].bank[k][t]);
+        tag.offset     = known_starts ? EXT_OFF_W'(stage[1].offset[k]) :
+            EXT_OFF_W'(stage[1].qpp_offset[k]);
+        // Carry the step of the pair in a spare bit, because results come back by step order
+        // and not by port
+        tag.spare[0] = 1'(k);
+        step_a[t][k]   <= lane_prior[t][k];
+        step_b[t][k]   <= lane_chan[t][k];
+        step_tag[t][k] <= tag;
+      end
     end
   end
 
   // Check parity of every word read
-  logic [S-1:0] llr_bad;
-  logic [S-1:0] o2i_bad;
+  logic [STEPS-1:0][S-1:0] llr_bad;
+  logic [STEPS-1:0][S-1:0] o2i_bad;
 
   always_comb begin
-    for (int b = 0; b < S; b++) begin
-      llr_bad[b] = s2_llr_req && llr_parity_err[b];
-      o2i_bad[b] = stage[1].o2i_req[b] && o2i_parity_err[b][stage[1].qpp_offset[0]];
+    for (int k = 0; k < STEPS; k++) begin
+      for (int b = 0; b < S; b++) begin
+        llr_bad[k][b] = s2_llr_req[k] && llr_parity_err[k][b];
+        o2i_bad[k][b] = stage[1].o2i_req[k][b] && o2i_parity_err[k][b][stage[1].qpp_offset[k][0]];
+      end
     end
   end
 
@@ -351,33 +409,38 @@ module rsc_inner_sched
     end
   end
 
-  // Report the lowest bank in error, a channel error ahead of a prior error
+  // Report the lowest bank in error and then the earlier step, a channel error ahead of a prior
+  // error
   always_ff @(posedge clk) begin
     parity_mem  <= MEM_FRAME;
     parity_addr <= '0;
     for (int b = S - 1; b >= 0; b--) begin
-      if (o2i_bad[b]) begin
-        parity_mem  <= MEM_EXT_O2I;
-        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(stage[1].qpp_offset >> 1);
+      for (int k = STEPS - 1; k >= 0; k--) begin
+        if (o2i_bad[k][b]) begin
+          parity_mem  <= MEM_EXT_O2I;
+          parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(stage[1].qpp_offset[k] >> 1);
+        end
       end
     end
     for (int b = S - 1; b >= 0; b--) begin
-      if (llr_bad[b]) begin
-        parity_mem  <= MEM_FRAME;
-        parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(stage[1].offset);
+      for (int k = STEPS - 1; k >= 0; k--) begin
+        if (llr_bad[k][b]) begin
+          parity_mem  <= MEM_FRAME;
+          parity_addr <= (AXI_ADDR_W'(b) << PAR_WORD_W) | AXI_ADDR_W'(stage[1].offset[k]);
+        end
       end
     end
   end
 
   // Take engine results of this half
   logic running;
-  logic [S-1:0] out_valid;
-  logic [S-1:0] out_mismatch;
+  logic [S-1:0][STEPS-1:0] out_valid;
+  logic [S-1:0][STEPS-1:0] out_mismatch;
   logic [S-1:0] out_final;
   logic [S-1:0] lane_done;
-  inner_tag_t [S-1:0] out_tag;
-  llr_t [S-1:0] out_ext;
-  logic [S-1:0] out_hard_m;
+  inner_tag_t [S-1:0][STEPS-1:0] out_tag;
+  llr_t [S-1:0][STEPS-1:0] out_ext;
+  logic [S-1:0][STEPS-1:0] out_hard_m;
   logic inner_order;
 
   always_ff @(posedge clk) begin
@@ -392,7 +455,7 @@ module rsc_inner_sched
     end
   end
 
-  inner_tag_t [S-1:0] res_fields;
+  inner_tag_t [S-1:0][STEPS-1:0] res_fields;
 
   assign res_fields = res_tag;
 
@@ -402,58 +465,77 @@ module rsc_inner_sched
       out_valid <= '0;
     end else begin
       for (int t = 0; t < S; t++) begin
-        out_valid[t] <= running && !kill && res_valid[t] && res_fields[t].half_id == half_id &&
-            res_fields[t].owned;
+        for (int r = 0; r < STEPS; r++) begin
+          out_valid[t][r] <= running && !kill && res_valid[t][r] &&
+              res_fields[t][r].half_id == half_id && res_fields[t][r].owned;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < S; t++) begin
-      out_tag[t]      <= res_fields[t];
-      out_ext[t]      <= res_ext[t];
-      out_hard_m[t]   <= res_hard_m[t];
-      out_mismatch[t] <= res_hard[t] != res_fields[t].chan_hard;
+      for (int r = 0; r < STEPS; r++) begin
+        out_tag[t][r]      <= res_fields[t][r];
+        out_ext[t][r]      <= res_ext[t][r];
+        out_hard_m[t][r]   <= res_hard_m[t][r];
+        out_mismatch[t][r] <= res_hard[t][r] != res_fields[t][r].chan_hard;
+      end
     end
   end
 
-  // Write owned extrinsics to the bank in the tag, and to E_o2i in inner order with known starts
-  logic [S-1:0] bank_req;
+  // Write owned extrinsics through the port of their step to the bank in the tag, and to E_o2i
+  // in inner order with known starts
+  logic [STEPS-1:0][S-1:0] bank_req;
+  logic [STEPS-1:0][S-1:0][WORD_W-1:0] bank_addr;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] bank_wdata;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] bank_wmask;
 
   always_comb begin
-    for (int b = 0; b < S; b++) begin
-      bank_req[b]  = 1'b0;
-      i2o_addr[b]  = '0;
-      i2o_wdata[b] = '0;
-      i2o_wmask[b] = '0;
-      for (int t = 0; t < S; t++) begin
-        if (out_valid[t] && out_tag[t].bank == BANK_W'(b)) begin
-          bank_req[b] = 1'b1;
-          i2o_addr[b] = WORD_W'(out_tag[t].offset >> 1);
-          i2o_wdata[b] = {out_ext[t], out_ext[t]};
-          i2o_wmask[b] = out_tag[t].offset[0] ? {{LLR_W{1'b1}}, {LLR_W{1'b0}}} :
-              {{LLR_W{1'b0}}, {LLR_W{1'b1}}};
+    for (int k = 0; k < STEPS; k++) begin
+      for (int b = 0; b < S; b++) begin
+        bank_req[k][b]   = 1'b0;
+        bank_addr[k][b]  = '0;
+        bank_wdata[k][b] = '0;
+        bank_wmask[k][b] = '0;
+        for (int t = 0; t < S; t++) begin
+          for (int r = 0; r < STEPS; r++) begin
+            if (out_valid[t][r] && out_tag[t][r].spare[0] == 1'(k) &&
+                out_tag[t][r].bank == BANK_W'(b)) begin
+              bank_req[k][b] = 1'b1;
+              bank_addr[k][b] = WORD_W'(out_tag[t][r].offset >> 1);
+              bank_wdata[k][b] = {out_ext[t][r], out_ext[t][r]};
+              bank_wmask[k][b] = out_tag[t][r].offset[0] ? {{LLR_W{1'b1}}, {LLR_W{1'b0}}} :
+                  {{LLR_W{1'b0}}, {LLR_W{1'b1}}};
+            end
+          end
         end
       end
     end
   end
 
   assign i2o_req    = inner_order ? '0 : bank_req;
+  assign i2o_addr   = bank_addr;
+  assign i2o_wdata  = bank_wdata;
+  assign i2o_wmask  = bank_wmask;
   assign ord_req    = inner_order ? bank_req : '0;
-  assign ord_addr   = i2o_addr;
-  assign ord_wdata  = i2o_wdata;
-  assign ord_wmask  = i2o_wmask;
+  assign ord_addr   = bank_addr;
+  assign ord_wdata  = bank_wdata;
+  assign ord_wmask  = bank_wmask;
   assign own_valid  = out_valid;
   assign own_hard_m = out_hard_m;
 
   // Count corrected bits and wait for every lane's last owned result
-  logic [$clog2(S+1)-1:0] mismatches;
+  logic [COUNT_W-1:0] mismatches;
 
   always_comb begin
     mismatches = '0;
     for (int t = 0; t < S; t++) begin
-      mismatches   = mismatches + ($clog2(S + 1))'(out_valid[t] && out_mismatch[t]);
-      out_final[t] = out_valid[t] && out_tag[t].final_step;
+      out_final[t] = 1'b0;
+      for (int r = 0; r < STEPS; r++) begin
+        mismatches = mismatches + COUNT_W'(out_valid[t][r] && out_mismatch[t][r]);
+        out_final[t] |= out_valid[t][r] && out_tag[t][r].final_step;
+      end
     end
   end
 

@@ -21,8 +21,8 @@ module rsc_qpp_tb;
   logic [BANK_W-1:0] bank_dd;
   logic [W_W-1:0] off_dd;
   logic active;
-  logic [S-1:0][LANE_W-1:0] bank;
-  logic [W_W-1:0] offset;
+  logic [STEPS-1:0][S-1:0][LANE_W-1:0] bank;
+  logic [STEPS-1:0][W_W-1:0] offset;
 
   rsc_tb_clock u_clock (
       .clk  (clk),
@@ -30,7 +30,8 @@ module rsc_qpp_tb;
   );
 
   rsc_qpp_gen #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -54,6 +55,7 @@ module rsc_qpp_tb;
     int cases;
     int errors;
     int steps;
+    int clocks;
     int n;
     int value;
     int unsigned seed;
@@ -61,13 +63,14 @@ module rsc_qpp_tb;
     errors = 0;
     dir = out_folder();
     seed = plusarg_seed();
-    make_vectors("dv/dp/unit_vectors.py qpp", S, seed, dir);
+    make_vectors((STEPS > 1) ? "dv/dp/unit_vectors.py qpp --cases 24" : "dv/dp/unit_vectors.py qpp",
+                 S, seed, dir);
     fd = open_vectors({dir, "/qpp_vectors.txt"}, cases);
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
-    for (int c = 0; c < cases; c++) begin
+    for (int cs = 0; cs < cases; cs++) begin
       int bad;
 
       // Load the lane start values
@@ -97,18 +100,21 @@ module rsc_qpp_tb;
       @(negedge clk);
       load = 1'b0;
 
-      // Step with random gaps and compare every lane
-      bad  = 0;
-      for (int j = 0; j < steps; j++) begin
-        for (int t = 0; t < S; t++) begin
-          int exp_bank;
-          int exp_offset;
-          void'($fscanf(fd, "%d %d", exp_bank, exp_offset));
-          if (int'(bank[t]) != exp_bank || int'(offset) != exp_offset) begin
-            bad++;
-            if (bad <= 5) begin
-              $display("FAIL: case %0d step %0d lane %0d is (%0d, %0d), expected (%0d, %0d)", c, j,
-                       t, bank[t], offset, exp_bank, exp_offset);
+      // Step with random gaps and compare every lane of every step
+      bad = 0;
+      clocks = (steps + STEPS - 1) / STEPS;
+      for (int c = 0; c < clocks; c++) begin
+        for (int k = 0; k < STEPS && c * STEPS + k < steps; k++) begin
+          for (int t = 0; t < S; t++) begin
+            int exp_bank;
+            int exp_offset;
+            void'($fscanf(fd, "%d %d", exp_bank, exp_offset));
+            if (int'(bank[k][t]) != exp_bank || int'(offset[k]) != exp_offset) begin
+              bad++;
+              if (bad <= 5) begin
+                $display("FAIL: case %0d position %0d lane %0d is (%0d, %0d), expected (%0d, %0d)",
+                         cs, c * STEPS + k, t, bank[k][t], offset[k], exp_bank, exp_offset);
+              end
             end
           end
         end
@@ -119,8 +125,8 @@ module rsc_qpp_tb;
       end
       errors += bad;
       repeat (2) @(negedge clk);
-      $display("case %0d: N %0d W %0d, %0d steps of %0d lanes, %0d mismatches", c, n, w, steps, S,
-               bad);
+      $display("case %0d: N %0d W %0d, %0d positions of %0d lanes at %0d a clock, %0d mismatches",
+               cs, n, w, steps, S, STEPS, bad);
     end
     $fclose(fd);
 

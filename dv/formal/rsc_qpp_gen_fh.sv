@@ -7,6 +7,7 @@ module rsc_qpp_gen_fh
     parameter int unsigned N = 40,
     parameter int unsigned F1 = 0,
     parameter int unsigned F2 = 0,
+    parameter int unsigned STEPS = 1,
     localparam int unsigned LANE_W = (S > 1) ? $clog2(S) : 1
 ) (
     input logic           clk,
@@ -139,11 +140,12 @@ module rsc_qpp_gen_fh
 
   // Generator wired as the inner schedule wires it
   logic active;
-  logic [S-1:0][LANE_W-1:0] bank;
-  logic [W_W-1:0] offset;
+  logic [STEPS-1:0][S-1:0][LANE_W-1:0] bank;
+  logic [STEPS-1:0][W_W-1:0] offset;
 
   rsc_qpp_gen #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_qpp (
       .clk             (clk),
       .rst_n           (rst_n),
