@@ -18,9 +18,11 @@ module rsc_inner_sched_tb;
   logic clk;
   logic rst_n = 1'b0;
 
+  longint unsigned cycle;
+
   rsc_tb_clock u_clock (
       .clk  (clk),
-      .cycle()
+      .cycle(cycle)
   );
 
   // Half control
@@ -156,11 +158,49 @@ module rsc_inner_sched_tb;
     if (case_errors <= 8) $display("FAIL: %s", text);
   endtask
 
+  // Parity fault to place on one read of a half
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_FRAME,
+    FAULT_O2I
+  } fault_e;
+
+  fault_e fault_kind = FAULT_NONE;
+  int fault_port;
+  int fault_bank;
+  longint unsigned fault_cycle;
+  longint unsigned fault_issued;
+  logic [AXI_ADDR_W-1:0] fault_addr;
+  logic fault_done = 1'b0;
+
   // Frame store and E_o2i, data two clocks after the request as the stores give it
   llr_t [STEPS-1:0][S-1:0] llr_stage;
   logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] o2i_stage;
+  logic [STEPS-1:0][S-1:0] llr_error_stage;
+  logic [STEPS-1:0][S-1:0][1:0] o2i_error_stage;
 
   always_ff @(posedge clk) begin
+    llr_error_stage <= '0;
+    o2i_error_stage <= '0;
+    if (fault_kind != FAULT_NONE && !fault_done && cycle >= fault_cycle) begin
+      if (fault_kind == FAULT_FRAME && llr_req[fault_port]) begin
+        fault_bank = $urandom_range(S - 1);
+        llr_error_stage[fault_port][fault_bank] <= 1'b1;
+        fault_addr <= (AXI_ADDR_W'(fault_bank) << PAR_WORD_W) | AXI_ADDR_W'(llr_offset[fault_port]);
+        fault_issued <= cycle;
+        fault_done <= 1'b1;
+      end else if (fault_kind == FAULT_O2I && o2i_req[fault_port] != '0) begin
+        for (int b = S - 1; b >= 0; b--) begin
+          if (o2i_req[fault_port][b]) fault_bank = b;
+        end
+        o2i_error_stage[fault_port][fault_bank] <= 2'b11;
+        fault_addr <= (AXI_ADDR_W'(fault_bank) << PAR_WORD_W) | AXI_ADDR_W'(o2i_addr[fault_port]);
+        fault_issued <= cycle;
+        fault_done <= 1'b1;
+      end
+    end
+    llr_parity_err <= llr_error_stage;
+    o2i_parity_err <= o2i_error_stage;
     for (int k = 0; k < STEPS; k++) begin
       for (int b = 0; b < S; b++) begin
         int index;
@@ -177,9 +217,6 @@ module rsc_inner_sched_tb;
     llr_data  <= llr_stage;
     o2i_rdata <= o2i_stage;
   end
-
-  assign llr_parity_err = '0;
-  assign o2i_parity_err = '0;
 
   // Take the writes of both ports, a pair word may get one value from each
   always @(posedge clk) begin
@@ -270,8 +307,27 @@ module rsc_inner_sched_tb;
   int clock_index;
   logic checking = 1'b0;
 
+  int parity_reports;
+
   always @(posedge clk) begin
     if (checking) begin
+      if (parity_err) begin
+        parity_reports++;
+        if (!fault_done || cycle != fault_issued + 3) begin
+          fail($sformatf("parity error reported in cycle %0d", cycle));
+        end else if (parity_mem != ((fault_kind == FAULT_FRAME) ? MEM_FRAME : MEM_EXT_O2I) ||
+                     parity_addr != fault_addr) begin
+          fail($sformatf(
+               "parity error names memory %0d address %0h, expected %0h",
+               parity_mem,
+               parity_addr,
+               fault_addr
+               ));
+        end
+      end
+      if (fault_done && cycle >= fault_issued + 3 && step_valid != '0) begin
+        fail($sformatf("step presented in cycle %0d after the failing read", cycle));
+      end
       for (int t = 0; t < S; t++) begin
         if (step_flush[t]) begin
           flushes[t]++;
@@ -331,7 +387,8 @@ module rsc_inner_sched_tb;
   end
 
   // Run one half and check the stream, the writes and the counts
-  task automatic run_half(input bit zero_priors, input bit known);
+  task automatic run_half(input bit zero_priors, input bit known, input fault_e fault,
+                          input int port);
     int j_start;
     int shift_value;
     int timeout;
@@ -361,9 +418,14 @@ module rsc_inner_sched_tb;
       j_start += w;
       shift_value--;
     end
-    start_shift  = SHIFT_W'(shift_value);
+    start_shift = SHIFT_W'(shift_value);
     start_offset = W_W'(j_start);
 
+    parity_reports = 0;
+    fault_done = 1'b0;
+    fault_kind = fault;
+    fault_port = port;
+    fault_cycle = cycle + 4 + longint'($urandom_range((w + 64) / STEPS));
     @(negedge clk);
     start = 1'b1;
     checking = 1'b1;
@@ -371,6 +433,27 @@ module rsc_inner_sched_tb;
     @(negedge clk);
     start   = 1'b0;
     timeout = 0;
+
+    // Kill the half a few clocks after a parity report, as the iteration control does
+    if (fault != FAULT_NONE) begin
+      while (!fault_done && timeout < 4 * w + 400) begin
+        @(negedge clk);
+        timeout++;
+      end
+      repeat (5) @(negedge clk);
+      kill = 1'b1;
+      @(negedge clk);
+      kill = 1'b0;
+      repeat (FLUSH_CLOCKS + ENGINE_DELAY + 4) @(negedge clk);
+      checking   = 1'b0;
+      fault_kind = FAULT_NONE;
+      if (!fault_done || parity_reports != 1) begin
+        fail($sformatf("%0d parity reports", parity_reports));
+      end
+      if (done) fail("done after a kill");
+      return;
+    end
+
     while (!done && timeout < 4 * w + 400) begin
       @(negedge clk);
       timeout++;
@@ -378,6 +461,7 @@ module rsc_inner_sched_tb;
     if (!done) fail("no done");
     repeat (FLUSH_CLOCKS + 4) @(negedge clk);
     checking = 1'b0;
+    if (parity_reports != 0) fail("parity error without a fault");
 
     // Every lane delivered its window and the end lane its flush
     for (int t = 0; t < S; t++) begin
@@ -476,13 +560,19 @@ module rsc_inner_sched_tb;
         end
       end
       derive();
-      for (int mode = 0; mode < 3; mode++) begin
-        run_half(mode != 1, mode == 2);
+      for (int mode = 0; mode < 3 + 2 * STEPS; mode++) begin
+        fault_e fault;
+        int port;
+        fault = (mode < 3) ? FAULT_NONE : (mode < 3 + STEPS) ? FAULT_FRAME : FAULT_O2I;
+        port  = (mode - 3) % STEPS;
+        run_half(mode != 1 && fault != FAULT_O2I, mode == 2, fault, port);
         cases++;
         errors += case_errors;
-        $display("case %0d: N %0d W %0d, %s, %0d mismatches", cases, n, w,
-                 (mode == 0) ? "zero priors" : (mode == 1) ? "priors from E_o2i" : "known starts",
-                 case_errors);
+        $display(
+            "case %0d: N %0d W %0d, %s, %0d mismatches", cases, n, w,
+            (mode == 0) ? "zero priors" : (mode == 1) ? "priors from E_o2i" : (mode == 2) ? "known starts" : $sformatf
+            ("%s parity error on port %0d", (fault == FAULT_FRAME) ? "frame" : "E_o2i", port),
+            case_errors);
       end
     end
 
