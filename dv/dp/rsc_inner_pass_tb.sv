@@ -14,9 +14,11 @@ module rsc_inner_pass_tb;
   logic clk;
   logic rst_n = 1'b0;
 
+  longint unsigned cycle;
+
   rsc_tb_clock u_clock (
       .clk  (clk),
-      .cycle()
+      .cycle(cycle)
   );
 
   logic load = 1'b0;
@@ -157,10 +159,29 @@ module rsc_inner_pass_tb;
     der.qpp_off_dd  = W_W'(dd % w);
   endtask
 
+  // Parity fault on one read of the pass
+  logic fault_wanted = 1'b0;
+  logic fault_done = 1'b0;
+  int fault_port;
+  int fault_bank;
+  longint unsigned fault_cycle;
+  longint unsigned fault_issued;
+  logic [AXI_ADDR_W-1:0] fault_addr;
+
   // E_o2i in inner order, data two clocks after the request as the array gives it
   logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] o2i_stage;
+  logic [STEPS-1:0][S-1:0][1:0] error_stage;
 
   always_ff @(posedge clk) begin
+    error_stage <= '0;
+    if (fault_wanted && !fault_done && cycle >= fault_cycle && o2i_req[fault_port] != '0) begin
+      fault_bank = $urandom_range(S - 1);
+      error_stage[fault_port][fault_bank] <= 2'b11;
+      fault_addr <= (AXI_ADDR_W'(fault_bank) << PAR_WORD_W) | AXI_ADDR_W'(o2i_addr[fault_port]);
+      fault_issued <= cycle;
+      fault_done <= 1'b1;
+    end
+    o2i_parity_err <= error_stage;
     for (int k = 0; k < STEPS; k++) begin
       for (int b = 0; b < S; b++) begin
         o2i_stage[k][b] <= '0;
@@ -174,7 +195,24 @@ module rsc_inner_pass_tb;
     o2i_rdata <= o2i_stage;
   end
 
-  assign o2i_parity_err = '0;
+  // Follow the parity reports and the writes of a failing read
+  int parity_reports;
+
+  always @(posedge clk) begin
+    if (parity_err) begin
+      parity_reports++;
+      if (!fault_done || cycle != fault_issued + 3 || parity_mem != MEM_EXT_O2I ||
+          parity_addr != fault_addr) begin
+        fail(
+            $sformatf(
+            "parity error in cycle %0d names memory %0d address %0h", cycle, parity_mem, parity_addr
+            ));
+      end
+    end
+    if (fault_done && cycle == fault_issued + 3 && i2o_req != '0) begin
+      fail($sformatf("E_i2o write in cycle %0d from the failing read", cycle));
+    end
+  end
 
   // Take the writes of both ports
   always @(posedge clk) begin
@@ -193,7 +231,7 @@ module rsc_inner_pass_tb;
   end
 
   // Run one half: decisions in step order with random gaps and pairings, then the pass
-  task automatic run_case();
+  task automatic run_case(input bit fault, input int port);
     int given[S];
     int boundary[S];
     int timeout;
@@ -232,16 +270,39 @@ module rsc_inner_pass_tb;
     own_valid  = '0;
     own_hard_m = '0;
     repeat (2) @(negedge clk);
+    parity_reports = 0;
+    fault_done = 1'b0;
+    fault_wanted = fault;
+    fault_port = port;
+    fault_cycle = cycle + longint'(S) + 2 + longint'($urandom_range(w / STEPS - 2));
     start = 1'b1;
     @(negedge clk);
     start   = 1'b0;
     timeout = 0;
+
+    // Kill the half a few clocks after the parity report
+    if (fault) begin
+      while (!fault_done && timeout < 2 * w + 200) begin
+        @(negedge clk);
+        timeout++;
+      end
+      repeat (5) @(negedge clk);
+      kill = 1'b1;
+      @(negedge clk);
+      kill = 1'b0;
+      repeat (2 * w / STEPS + 10) @(negedge clk);
+      fault_wanted = 1'b0;
+      if (!fault_done || parity_reports != 1) fail($sformatf("%0d parity reports", parity_reports));
+      return;
+    end
+
     while (!done && timeout < 2 * w + 200) begin
       @(negedge clk);
       timeout++;
     end
     if (!done) fail("no done");
     repeat (4) @(negedge clk);
+    if (parity_reports != 0) fail("parity error without a fault");
 
     // Boundary states from the decisions, Phi_W walked state by state
     boundary[0] = 0;
@@ -311,11 +372,14 @@ module rsc_inner_pass_tb;
         feedback = code_feedback[code];
         forward = code_forward[code];
         build_trellis();
-        run_case();
-        cases++;
-        errors += case_errors;
-        $display("case %0d: N %0d W %0d, code of %0d states, %0d mismatches", cases, n, w, 1 << nu,
-                 case_errors);
+        for (int fault = 0; fault <= STEPS; fault++) begin
+          run_case(fault != 0, fault - 1);
+          cases++;
+          errors += case_errors;
+          $display("case %0d: N %0d W %0d, code of %0d states, %s, %0d mismatches", cases, n, w,
+                   1 << nu, (fault == 0) ? "clean" : $sformatf
+                   ("parity error on port %0d", fault - 1), case_errors);
+        end
       end
     end
 
