@@ -169,7 +169,7 @@ module rsc_inner_sched
     for (int k = 0; k < STEPS; k++) begin
       logic [W_W:0] sum;
       sum = {1'b0, offset} + (W_W + 1)'(k);
-      if (sum >= {1'b0, der.w}) begin
+      if (k != 0 && sum >= {1'b0, der.w}) begin
         step_offset[k] = W_W'(sum - {1'b0, der.w});
         step_shift[k]  = shift + 1'b1;
       end else begin

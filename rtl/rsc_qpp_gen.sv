@@ -23,9 +23,9 @@ module rsc_qpp_gen
     output logic [ STEPS-1:0][   W_W-1:0]             offset
 );
 
-  // Step k of a clock sits at position x + k, and each step runs its own recurrence of stride STEPS:
-  // pi(x + k + STEPS) = pi(x + k) + e_k, with e_k growing by STEPS^2 dd per clock. The start values
-  // are sums of at most TERMS multiples of W, reduced by TERMS - 1 compares.
+  // Each step of a clock runs its own recurrence with a stride of STEPS positions, so an advance
+  // is one add and one compare per step as at one step. The values loaded are sums of up to TERMS
+  // offsets below W.
   localparam int unsigned TERMS = STEPS * STEPS + STEPS - 1;
   localparam int unsigned SUM_W = W_W + $clog2(TERMS + 1);
   localparam int unsigned CARRY_W = $clog2(TERMS + 1);
@@ -47,41 +47,44 @@ module rsc_qpp_gen
     return {carry, rest};
   endfunction
 
-  // Coefficients of the start values in pi, delta and dd
-  function automatic int unsigned pi_delta_count(int unsigned k);
-    return k;
+  // Multiples of dd in pi(x + k) - pi(x) - k delta(x), and in the stride of step k
+  function automatic int unsigned start_dd(int unsigned k);
+    return (k * k - k) / 2;
   endfunction
 
-  function automatic int unsigned pi_dd_count(int unsigned k);
-    return k * (k - 1) / 2;
+  function automatic int unsigned stride_dd(int unsigned k);
+    return STEPS * k + (STEPS * STEPS - STEPS) / 2;
   endfunction
 
-  function automatic int unsigned stride_dd_count(int unsigned k);
-    return STEPS * k + STEPS * (STEPS - 1) / 2;
-  endfunction
-
-  // Derive the start values of every step and the stride
+  // Derive the start values of every step, their strides and the stride growth
   logic [STEPS-1:0][W_W-1:0] load_offset;
   logic [STEPS-1:0][W_W-1:0] load_stride_offset;
   logic [STEPS-1:0][CARRY_W-1:0] load_carry;
   logic [STEPS-1:0][CARRY_W-1:0] load_stride_carry;
   logic [W_W-1:0] load_growth_offset;
   logic [CARRY_W-1:0] load_growth_carry;
+  logic [STEPS-1:0][S-1:0][LANE_W-1:0] load_bank;
+  logic [STEPS-1:0][S-1:0][LANE_W-1:0] load_stride_bank;
+  logic [LANE_W-1:0] load_growth_bank;
 
   always_comb begin
     for (int unsigned k = 0; k < STEPS; k++) begin
-      {load_carry[k], load_offset[k]} = reduce(
-        sum_t'(start_off_pi) + sum_t'(pi_delta_count(
-          k
-        )) * sum_t'(start_off_delta) + sum_t'(pi_dd_count(
-          k
-        )) * sum_t'(off_dd),
-        w
-      );
-      {load_stride_carry[k], load_stride_offset[k]} = reduce(
-          sum_t'(STEPS) * sum_t'(start_off_delta) + sum_t'(stride_dd_count(k)) * sum_t'(off_dd), w);
+      sum_t start_sum;
+      sum_t stride_sum;
+      start_sum = sum_t'(start_off_pi) + sum_t'(k) * sum_t'(start_off_delta) +
+          sum_t'(start_dd(k)) * sum_t'(off_dd);
+      stride_sum = sum_t'(STEPS) * sum_t'(start_off_delta) + sum_t'(stride_dd(k)) * sum_t'(off_dd);
+      {load_carry[k], load_offset[k]} = reduce(start_sum, w);
+      {load_stride_carry[k], load_stride_offset[k]} = reduce(stride_sum, w);
+      for (int unsigned t = 0; t < S; t++) begin
+        load_bank[k][t] = LANE_W'(start_bank_pi[t]) + LANE_W'(k) * LANE_W'(start_bank_delta[t]) +
+            LANE_W'(start_dd(k)) * LANE_W'(bank_dd) + LANE_W'(load_carry[k]);
+        load_stride_bank[k][t] = LANE_W'(STEPS) * LANE_W'(start_bank_delta[t]) +
+            LANE_W'(stride_dd(k)) * LANE_W'(bank_dd) + LANE_W'(load_stride_carry[k]);
+      end
     end
     {load_growth_carry, load_growth_offset} = reduce(sum_t'(STEPS * STEPS) * sum_t'(off_dd), w);
+    load_growth_bank = LANE_W'(STEPS * STEPS) * LANE_W'(bank_dd) + LANE_W'(load_growth_carry);
   end
 
   // Add offsets, one compare against W gives the bank carry
@@ -122,20 +125,9 @@ module rsc_qpp_gen
       offset        <= load_offset;
       stride_offset <= load_stride_offset;
       growth_offset <= load_growth_offset;
-      growth_bank   <= LANE_W'(STEPS * STEPS) * LANE_W'(bank_dd) + LANE_W'(load_growth_carry);
-      for (int unsigned k = 0; k < STEPS; k++) begin
-        for (int unsigned t = 0; t < S; t++) begin
-          bank[k][t] <= LANE_W'(start_bank_pi[t]) + LANE_W'(pi_delta_count(
-              k
-          )) * LANE_W'(start_bank_delta[t]) + LANE_W'(pi_dd_count(
-              k
-          )) * LANE_W'(bank_dd) + LANE_W'(load_carry[k]);
-          stride_bank[k][t] <= LANE_W'(STEPS) * LANE_W'(start_bank_delta[t]) +
-              LANE_W'(stride_dd_count(
-              k
-          )) * LANE_W'(bank_dd) + LANE_W'(load_stride_carry[k]);
-        end
-      end
+      growth_bank   <= load_growth_bank;
+      bank          <= load_bank;
+      stride_bank   <= load_stride_bank;
     end else if (advance) begin
       offset        <= pi_next;
       stride_offset <= stride_next;
