@@ -3,7 +3,8 @@
 module rsc_decoder
   import rsc_pkg::*;
 #(
-    parameter int unsigned S = 8
+    parameter int unsigned S = 8,
+    parameter int unsigned STEPS = 1
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -151,21 +152,21 @@ module rsc_decoder
   assign job.done_err_addr = (job.done_status == ST_BUS_ERR) ? pass_bus_addr :
       (ctrl_err_addr | frame_buffer_bit);
 
-  // Extrinsic arrays
-  logic [S-1:0] o2i_req;
-  logic [S-1:0] o2i_we;
-  logic [S-1:0][WORD_W-1:0] o2i_addr;
-  logic [S-1:0][EXT_PAIR_W-1:0] o2i_wdata;
-  logic [S-1:0][EXT_PAIR_W-1:0] o2i_wmask;
-  logic [S-1:0][EXT_PAIR_W-1:0] o2i_rdata;
-  logic [S-1:0][1:0] o2i_parity_err;
-  logic [S-1:0] i2o_req;
-  logic [S-1:0] i2o_we;
-  logic [S-1:0][WORD_W-1:0] i2o_addr;
-  logic [S-1:0][EXT_PAIR_W-1:0] i2o_wdata;
-  logic [S-1:0][EXT_PAIR_W-1:0] i2o_wmask;
-  logic [S-1:0][EXT_PAIR_W-1:0] i2o_rdata;
-  logic [S-1:0][1:0] i2o_parity_err;
+  // Extrinsic arrays, port A for the first step of a clock
+  logic [STEPS-1:0][S-1:0] o2i_req;
+  logic [STEPS-1:0][S-1:0] o2i_we;
+  logic [STEPS-1:0][S-1:0][WORD_W-1:0] o2i_addr;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] o2i_wdata;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] o2i_wmask;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] o2i_rdata;
+  logic [STEPS-1:0][S-1:0][1:0] o2i_parity_err;
+  logic [STEPS-1:0][S-1:0] i2o_req;
+  logic [STEPS-1:0][S-1:0] i2o_we;
+  logic [STEPS-1:0][S-1:0][WORD_W-1:0] i2o_addr;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_wdata;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_wmask;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_rdata;
+  logic [STEPS-1:0][S-1:0][1:0] i2o_parity_err;
 
   rsc_ext_mem #(
       .S    (S),
@@ -198,35 +199,35 @@ module rsc_decoder
   );
 
   // Inner half
-  logic [S-1:0] in_o2i_req;
-  logic [WORD_W-1:0] in_o2i_addr;
-  logic [S-1:0] in_i2o_req;
-  logic [S-1:0][WORD_W-1:0] in_i2o_addr;
-  logic [S-1:0][EXT_PAIR_W-1:0] in_i2o_wdata;
-  logic [S-1:0][EXT_PAIR_W-1:0] in_i2o_wmask;
-  logic [S-1:0] ord_req;
-  logic [S-1:0][WORD_W-1:0] ord_addr;
-  logic [S-1:0][EXT_PAIR_W-1:0] ord_wdata;
-  logic [S-1:0][EXT_PAIR_W-1:0] ord_wmask;
-  logic [S-1:0] own_valid;
-  logic [S-1:0] own_hard_m;
+  logic [STEPS-1:0][S-1:0] in_o2i_req;
+  logic [STEPS-1:0][WORD_W-1:0] in_o2i_addr;
+  logic [STEPS-1:0][S-1:0] in_i2o_req;
+  logic [STEPS-1:0][S-1:0][WORD_W-1:0] in_i2o_addr;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] in_i2o_wdata;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] in_i2o_wmask;
+  logic [STEPS-1:0][S-1:0] ord_req;
+  logic [STEPS-1:0][S-1:0][WORD_W-1:0] ord_addr;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] ord_wdata;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] ord_wmask;
+  logic [S-1:0][STEPS-1:0] own_valid;
+  logic [S-1:0][STEPS-1:0] own_hard_m;
   logic sched_done;
   logic [S-1:0] llr_parity_err;
-  logic [S-1:0] in_valid;
-  logic [S-1:0] in_first;
-  logic [S-1:0] in_known;
-  logic [S-1:0] in_last;
-  logic [S-1:0] in_end;
+  logic [S-1:0][STEPS-1:0] in_valid;
+  logic [S-1:0][STEPS-1:0] in_first;
+  logic [S-1:0][STEPS-1:0] in_known;
+  logic [S-1:0][STEPS-1:0] in_last;
+  logic [S-1:0][STEPS-1:0] in_end;
   logic [S-1:0] in_flush;
-  llr_t [S-1:0] in_a;
-  llr_t [S-1:0] in_b;
-  logic [S-1:0][SISO_TAG_W-1:0] in_tag;
-  logic [S-1:0] res_valid;
-  logic [S-1:0][SISO_TAG_W-1:0] res_tag;
-  logic [S-1:0] res_hard_m;
-  logic [S-1:0] res_hard_c0;
-  llr_t [S-1:0] res_ext_a;
-  llr_t [S-1:0] res_ext_b;
+  llr_t [S-1:0][STEPS-1:0] in_a;
+  llr_t [S-1:0][STEPS-1:0] in_b;
+  logic [S-1:0][STEPS-1:0][SISO_TAG_W-1:0] in_tag;
+  logic [S-1:0][STEPS-1:0] res_valid;
+  logic [S-1:0][STEPS-1:0][SISO_TAG_W-1:0] res_tag;
+  logic [S-1:0][STEPS-1:0] res_hard_m;
+  logic [S-1:0][STEPS-1:0] res_hard_c0;
+  llr_t [S-1:0][STEPS-1:0] res_ext_a;
+  llr_t [S-1:0][STEPS-1:0] res_ext_b;
   logic in_parity_err;
   mem_id_e in_parity_mem;
   logic [AXI_ADDR_W-1:0] in_parity_addr;
@@ -317,8 +318,8 @@ module rsc_decoder
       .own_hard_m    (own_hard_m),
       .o2i_req       (pass_o2i_req),
       .o2i_addr      (pass_o2i_addr),
-      .o2i_rdata     (o2i_rdata),
-      .o2i_parity_err(o2i_parity_err),
+      .o2i_rdata     (o2i_rdata[0]),
+      .o2i_parity_err(o2i_parity_err[0]),
       .i2o_req       (pass_i2o_req),
       .i2o_addr      (pass_i2o_addr),
       .i2o_wdata     (pass_i2o_wdata),
@@ -331,16 +332,17 @@ module rsc_decoder
   assign inner_done = known_starts ? correct_done : sched_done;
 
   // Outer half reader
+  localparam int unsigned VALUES = 2 * STEPS;
+  localparam int unsigned VALUE_W = $clog2(VALUES + 1);
+
   logic [S-1:0] lane_ready;
-  logic [S-1:0] out_i2o_req;
-  logic [WORD_W-1:0] out_i2o_addr;
-  logic [S-1:0][1:0] reserve;
-  logic [S-1:0][1:0] push_count;
-  llr_t [S-1:0] push_value0;
-  llr_t [S-1:0] push_value1;
+  logic [STEPS-1:0][S-1:0] out_i2o_req;
+  logic [STEPS-1:0][WORD_W-1:0] out_i2o_addr;
+  logic [S-1:0][VALUE_W-1:0] reserve;
+  logic [S-1:0][VALUE_W-1:0] push_count;
+  llr_t [S-1:0][VALUES-1:0] push_value;
   logic push_owned;
-  logic push_final0;
-  logic push_final1;
+  logic [VALUES-1:0] push_final;
   logic read_failed;
   logic data_done;
   logic rd_parity_err;
@@ -348,7 +350,8 @@ module rsc_decoder
   logic [AXI_ADDR_W-1:0] rd_parity_addr;
 
   rsc_outer_reader #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_outer_reader (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -364,11 +367,9 @@ module rsc_decoder
       .i2o_parity_err(i2o_parity_err),
       .reserve       (reserve),
       .push_count    (push_count),
-      .push_value0   (push_value0),
-      .push_value1   (push_value1),
+      .push_value    (push_value),
       .push_owned    (push_owned),
-      .push_final0   (push_final0),
-      .push_final1   (push_final1),
+      .push_final    (push_final),
       .read_failed   (read_failed),
       .data_done     (data_done),
       .parity_err    (rd_parity_err),
@@ -376,28 +377,44 @@ module rsc_decoder
       .parity_addr   (rd_parity_addr)
   );
 
+  // Steps and results of one lane, step 0 of a clock first
+  typedef struct packed {
+    logic [STEPS-1:0]                 valid;
+    logic [STEPS-1:0]                 first;
+    logic [STEPS-1:0]                 known;
+    logic [STEPS-1:0]                 last;
+    logic [STEPS-1:0]                 stream_end;
+    logic                             flush;
+    llr_t [STEPS-1:0]                 llr_a;
+    llr_t [STEPS-1:0]                 llr_b;
+    logic [STEPS-1:0][SISO_TAG_W-1:0] tag;
+  } lane_steps_t;
+
+  typedef struct packed {
+    logic [STEPS-1:0]                 valid;
+    logic [STEPS-1:0][SISO_TAG_W-1:0] tag;
+    logic [STEPS-1:0]                 hard_m;
+    logic [STEPS-1:0][1:0]            hard_c;
+    llr_t [STEPS-1:0]                 ext_a;
+    llr_t [STEPS-1:0]                 ext_b;
+  } lane_results_t;
+
   // Lane gearboxes and engines
-  logic [S-1:0] out_o2i_req;
-  logic [S-1:0][WORD_W-1:0] out_o2i_addr;
-  logic [S-1:0][EXT_PAIR_W-1:0] out_o2i_wdata;
-  logic [S-1:0][EXT_PAIR_W-1:0] out_o2i_wmask;
+  logic [STEPS-1:0][S-1:0] out_o2i_req;
+  logic [STEPS-1:0][S-1:0][WORD_W-1:0] out_o2i_addr;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] out_o2i_wdata;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] out_o2i_wmask;
   logic [S-1:0] dec_wr_req;
   logic [S-1:0][DEC_ADDR_W-1:0] dec_wr_addr;
   logic [S-1:0][DEC_WORD_W-1:0] dec_wr_data;
   logic [S-1:0] lane_busy;
 
   for (genvar t = 0; t < S; t++) begin : g_lane
-    logic gear_valid;
-    logic gear_first;
-    logic gear_known;
-    logic gear_last;
-    logic gear_end;
-    logic gear_flush;
-    llr_t gear_a;
-    llr_t gear_b;
-    logic [SISO_TAG_W-1:0] gear_tag;
+    lane_steps_t gear;
 
-    rsc_outer_gearbox u_gearbox (
+    rsc_outer_gearbox #(
+        .STEPS(STEPS)
+    ) u_gearbox (
         .clk         (clk),
         .rst_n       (rst_n),
         .start       (outer_start),
@@ -411,44 +428,38 @@ module rsc_decoder
         .ready       (lane_ready[t]),
         .reserve     (reserve[t]),
         .push_count  (push_count[t]),
-        .push_value0 (push_value0[t]),
-        .push_value1 (push_value1[t]),
+        .push_value  (push_value[t]),
         .push_owned  (push_owned),
-        .push_final0 (push_final0),
-        .push_final1 (push_final1),
+        .push_final  (push_final),
         .read_failed (read_failed),
         .data_done   (data_done),
-        .step_valid  (gear_valid),
-        .step_first  (gear_first),
-        .step_known  (gear_known),
-        .step_last   (gear_last),
-        .step_end    (gear_end),
-        .step_flush  (gear_flush),
-        .step_a      (gear_a),
-        .step_b      (gear_b),
-        .step_tag    (gear_tag)
+        .step_valid  (gear.valid),
+        .step_first  (gear.first),
+        .step_known  (gear.known),
+        .step_last   (gear.last),
+        .step_end    (gear.stream_end),
+        .step_flush  (gear.flush),
+        .step_a      (gear.llr_a),
+        .step_b      (gear.llr_b),
+        .step_tag    (gear.tag)
     );
 
-    // Take the step of the running half
-    logic step_valid;
-    logic step_first;
-    logic step_known;
-    logic step_last;
-    logic step_end;
-    logic step_flush;
-    llr_t step_a;
-    llr_t step_b;
-    logic [SISO_TAG_W-1:0] step_tag;
+    // Take the steps of the running half
+    lane_steps_t inner;
+    lane_steps_t steps;
 
-    assign step_valid = (mode == MODE_OUTER) ? gear_valid : in_valid[t];
-    assign step_first = (mode == MODE_OUTER) ? gear_first : in_first[t];
-    assign step_known = (mode == MODE_OUTER) ? gear_known : in_known[t];
-    assign step_last  = (mode == MODE_OUTER) ? gear_last : in_last[t];
-    assign step_end   = (mode == MODE_OUTER) ? gear_end : in_end[t];
-    assign step_flush = (mode == MODE_OUTER) ? gear_flush : in_flush[t];
-    assign step_a     = (mode == MODE_OUTER) ? gear_a : in_a[t];
-    assign step_b     = (mode == MODE_OUTER) ? gear_b : in_b[t];
-    assign step_tag   = (mode == MODE_OUTER) ? gear_tag : in_tag[t];
+    assign inner = '{
+            valid: in_valid[t],
+            first: in_first[t],
+            known: in_known[t],
+            last: in_last[t],
+            stream_end: in_end[t],
+            flush: in_flush[t],
+            llr_a: in_a[t],
+            llr_b: in_b[t],
+            tag: in_tag[t]
+        };
+    assign steps = (mode == MODE_OUTER) ? gear : inner;
 
     // Feed the engine of the job's algorithm alone, flush clocks only to the SOVA engine
     logic [ENGINES-1:0] selected;
@@ -456,23 +467,23 @@ module rsc_decoder
     assign selected[ENGINE_SOVA] = cfg.algorithm != ALG_MAX_LOG_MAP;
     assign selected[ENGINE_MAP]  = cfg.algorithm == ALG_MAX_LOG_MAP;
 
-    rsc_siso_if siso[ENGINES] ();
+    rsc_siso_if #(.STEPS(STEPS)) siso[ENGINES] ();
 
     for (genvar e = 0; e < ENGINES; e++) begin : g_feed
       assign siso[e].mode = mode;
       assign siso[e].rule = rel_rule_e'(cfg.algorithm[0]);
       assign siso[e].scale = cfg.scale;
       assign siso[e].trellis = (mode == MODE_OUTER) ? job.trellis_outer : job.trellis_inner;
-      assign siso[e].in_valid = selected[e] && step_valid;
-      assign siso[e].in_first = siso[e].in_valid && step_first;
-      assign siso[e].in_known_start = siso[e].in_valid && step_known;
-      assign siso[e].in_last = siso[e].in_valid && step_last;
-      assign siso[e].in_end = siso[e].in_valid && step_end;
-      assign siso[e].in_flush = (e == ENGINE_SOVA) && selected[e] && step_flush;
+      assign siso[e].in_valid = selected[e] ? steps.valid : '0;
+      assign siso[e].in_first = siso[e].in_valid & steps.first;
+      assign siso[e].in_known_start = siso[e].in_valid & steps.known;
+      assign siso[e].in_last = siso[e].in_valid & steps.last;
+      assign siso[e].in_end = siso[e].in_valid & steps.stream_end;
+      assign siso[e].in_flush = (e == ENGINE_SOVA) && selected[e] && steps.flush;
       assign siso[e].kill = feed_kill;
-      assign siso[e].in_llr_a = step_a;
-      assign siso[e].in_llr_b = step_b;
-      assign siso[e].in_tag = step_tag;
+      assign siso[e].in_llr_a = steps.llr_a;
+      assign siso[e].in_llr_b = steps.llr_b;
+      assign siso[e].in_tag = steps.tag;
     end
 
     rsc_siso_engine u_engine (
@@ -488,28 +499,47 @@ module rsc_decoder
     );
 
     // Hold off the next half while a step, a flush clock or a max-log-MAP drain is pending
-    assign lane_busy[t] = step_valid || siso[ENGINE_SOVA].in_flush || siso[ENGINE_MAP].busy;
+    assign lane_busy[t] = |steps.valid || siso[ENGINE_SOVA].in_flush || siso[ENGINE_MAP].busy;
 
     // Take the results of the selected engine
-    logic unused_hard_c1;
+    lane_results_t [ENGINES-1:0] engine_results;
+    lane_results_t results;
+    logic [STEPS-1:0] unused_hard_c1;
     logic unused_sova_busy;
 
-    assign res_valid[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_valid :
-        siso[ENGINE_SOVA].out_valid;
-    assign res_tag[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_tag : siso[ENGINE_SOVA].out_tag;
-    assign res_hard_m[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_hard_m :
-        siso[ENGINE_SOVA].out_hard_m;
-    assign res_hard_c0[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_hard_c[0][0] :
-        siso[ENGINE_SOVA].out_hard_c[0][0];
-    assign res_ext_a[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_ext_a :
-        siso[ENGINE_SOVA].out_ext_a;
-    assign res_ext_b[t] = selected[ENGINE_MAP] ? siso[ENGINE_MAP].out_ext_b :
-        siso[ENGINE_SOVA].out_ext_b;
+    for (genvar e = 0; e < ENGINES; e++) begin : g_result
+      assign engine_results[e] = '{
+              valid: siso[e].out_valid,
+              tag: siso[e].out_tag,
+              hard_m: siso[e].out_hard_m,
+              hard_c: siso[e].out_hard_c,
+              ext_a: siso[e].out_ext_a,
+              ext_b: siso[e].out_ext_b
+          };
+    end
 
-    assign unused_hard_c1 = ^{siso[ENGINE_SOVA].out_hard_c[0][1], siso[ENGINE_MAP].out_hard_c[0][1]};
+    assign results = engine_results[selected[ENGINE_MAP]];
+    assign res_valid[t] = results.valid;
+    assign res_tag[t] = results.tag;
+    assign res_hard_m[t] = results.hard_m;
+    assign res_ext_a[t] = results.ext_a;
+    assign res_ext_b[t] = results.ext_b;
+
+    for (genvar i = 0; i < STEPS; i++) begin : g_hard_c
+      assign res_hard_c0[t][i] = results.hard_c[i][0];
+      assign unused_hard_c1[i] = results.hard_c[i][1];
+    end
+
     assign unused_sova_busy = siso[ENGINE_SOVA].busy;
 
+    // Lane results to its own banks
+    logic [STEPS-1:0] lane_o2i_req;
+    logic [STEPS-1:0][WORD_W-1:0] lane_o2i_addr;
+    logic [STEPS-1:0][EXT_PAIR_W-1:0] lane_o2i_wdata;
+    logic [STEPS-1:0][EXT_PAIR_W-1:0] lane_o2i_wmask;
+
     rsc_out_gearbox #(
+        .STEPS    (STEPS),
         .DEC_DEPTH(DEC_DEPTH)
     ) u_out_gearbox (
         .clk       (clk),
@@ -523,14 +553,21 @@ module rsc_decoder
         .res_ext_a (res_ext_a[t]),
         .res_ext_b (res_ext_b[t]),
         .res_hard_m(res_hard_m[t]),
-        .o2i_req   (out_o2i_req[t]),
-        .o2i_addr  (out_o2i_addr[t]),
-        .o2i_wdata (out_o2i_wdata[t]),
-        .o2i_wmask (out_o2i_wmask[t]),
+        .o2i_req   (lane_o2i_req),
+        .o2i_addr  (lane_o2i_addr),
+        .o2i_wdata (lane_o2i_wdata),
+        .o2i_wmask (lane_o2i_wmask),
         .dec_req   (dec_wr_req[t]),
         .dec_addr  (dec_wr_addr[t]),
         .dec_wdata (dec_wr_data[t])
     );
+
+    for (genvar p = 0; p < STEPS; p++) begin : g_port
+      assign out_o2i_req[p][t]   = lane_o2i_req[p];
+      assign out_o2i_addr[p][t]  = lane_o2i_addr[p];
+      assign out_o2i_wdata[p][t] = lane_o2i_wdata[p];
+      assign out_o2i_wmask[p][t] = lane_o2i_wmask[p];
+    end
   end
 
   // Count clocks without a step or flush on any engine
@@ -548,21 +585,27 @@ module rsc_decoder
 
   assign engines_quiet = quiet_count == QUIET_W'(QUIET_CLOCKS);
 
-  // Join the ports of each array, one user at a time
+  // Join the users of each port, one at a time. The correction pass uses port A alone.
   always_comb begin
-    for (int b = 0; b < S; b++) begin
-      o2i_req[b] = in_o2i_req[b] || out_o2i_req[b] || ord_req[b] || pass_o2i_req[b];
-      o2i_we[b] = out_o2i_req[b] || ord_req[b];
-      o2i_addr[b] = out_o2i_req[b] ? out_o2i_addr[b] : ord_req[b] ? ord_addr[b] :
-          pass_o2i_req[b] ? pass_o2i_addr : in_o2i_addr;
-      o2i_wdata[b] = out_o2i_req[b] ? out_o2i_wdata[b] : ord_wdata[b];
-      o2i_wmask[b] = out_o2i_req[b] ? out_o2i_wmask[b] : ord_wmask[b];
-      i2o_req[b] = out_i2o_req[b] || in_i2o_req[b] || pass_i2o_req[b];
-      i2o_we[b] = in_i2o_req[b] || pass_i2o_req[b];
-      i2o_addr[b] = in_i2o_req[b] ? in_i2o_addr[b] : pass_i2o_req[b] ? pass_i2o_addr[b] :
-          out_i2o_addr;
-      i2o_wdata[b] = in_i2o_req[b] ? in_i2o_wdata[b] : pass_i2o_wdata[b];
-      i2o_wmask[b] = in_i2o_req[b] ? in_i2o_wmask[b] : pass_i2o_wmask[b];
+    for (int p = 0; p < STEPS; p++) begin
+      for (int b = 0; b < S; b++) begin
+        logic pass_o2i;
+        logic pass_i2o;
+        pass_o2i = p == 0 && pass_o2i_req[b];
+        pass_i2o = p == 0 && pass_i2o_req[b];
+        o2i_req[p][b] = in_o2i_req[p][b] || out_o2i_req[p][b] || ord_req[p][b] || pass_o2i;
+        o2i_we[p][b] = out_o2i_req[p][b] || ord_req[p][b];
+        o2i_addr[p][b] = out_o2i_req[p][b] ? out_o2i_addr[p][b] : ord_req[p][b] ? ord_addr[p][b] :
+            pass_o2i ? pass_o2i_addr : in_o2i_addr[p];
+        o2i_wdata[p][b] = out_o2i_req[p][b] ? out_o2i_wdata[p][b] : ord_wdata[p][b];
+        o2i_wmask[p][b] = out_o2i_req[p][b] ? out_o2i_wmask[p][b] : ord_wmask[p][b];
+        i2o_req[p][b] = out_i2o_req[p][b] || in_i2o_req[p][b] || pass_i2o;
+        i2o_we[p][b] = in_i2o_req[p][b] || pass_i2o;
+        i2o_addr[p][b] = in_i2o_req[p][b] ? in_i2o_addr[p][b] : pass_i2o ? pass_i2o_addr[b] :
+            out_i2o_addr[p];
+        i2o_wdata[p][b] = in_i2o_req[p][b] ? in_i2o_wdata[p][b] : pass_i2o_wdata[b];
+        i2o_wmask[p][b] = in_i2o_req[p][b] ? in_i2o_wmask[p][b] : pass_i2o_wmask[b];
+      end
     end
   end
 

@@ -4,45 +4,47 @@ module rsc_decoder_chk
   import rsc_pkg::*;
 #(
     parameter int unsigned S = 8,
+    parameter int unsigned STEPS = 1,
     parameter int unsigned EXT_DEPTH = 1025,
     parameter int unsigned DEC_DEPTH = 33,
     localparam int unsigned LANE_W = (S > 1) ? $clog2(S) : 1,
     localparam int unsigned WORD_W = EXT_OFF_W - 1,
-    localparam int unsigned DEC_ADDR_W = (DEC_DEPTH > 1) ? $clog2(DEC_DEPTH) : 1
+    localparam int unsigned DEC_ADDR_W = (DEC_DEPTH > 1) ? $clog2(DEC_DEPTH) : 1,
+    localparam int unsigned VALUE_W = $clog2(2 * STEPS + 1)
 ) (
     input logic clk,
     input logic rst_n,
     input logic job_start,
     input logic outer_start,
 
-    // E_o2i: inner reads, outer writes
-    input logic [     S-1:0]                 in_o2i_req,
-    input logic [WORD_W-1:0]                 in_o2i_addr,
-    input logic                              in_o2i_lane,
-    input logic [     S-1:0]                 out_o2i_req,
-    input logic [     S-1:0][    WORD_W-1:0] out_o2i_addr,
-    input logic [     S-1:0][EXT_PAIR_W-1:0] out_o2i_wmask,
+    // E_o2i: inner reads, outer writes, port A first
+    input logic [STEPS-1:0][     S-1:0]                 in_o2i_req,
+    input logic [STEPS-1:0][WORD_W-1:0]                 in_o2i_addr,
+    input logic [STEPS-1:0]                             in_o2i_lane,
+    input logic [STEPS-1:0][     S-1:0]                 out_o2i_req,
+    input logic [STEPS-1:0][     S-1:0][    WORD_W-1:0] out_o2i_addr,
+    input logic [STEPS-1:0][     S-1:0][EXT_PAIR_W-1:0] out_o2i_wmask,
 
-    // E_o2i in the first inner half of a general code: inner-order writes, then pass reads
-    input logic [     S-1:0]                 ord_req,
-    input logic [     S-1:0][    WORD_W-1:0] ord_addr,
-    input logic [     S-1:0][EXT_PAIR_W-1:0] ord_wmask,
-    input logic [     S-1:0]                 pass_o2i_req,
-    input logic [WORD_W-1:0]                 pass_o2i_addr,
-    input logic                              pass_o2i_lane,
+    // E_o2i in the first inner half of a general code: inner-order writes, then pass reads on port A
+    input logic [ STEPS-1:0][S-1:0]                 ord_req,
+    input logic [ STEPS-1:0][S-1:0][    WORD_W-1:0] ord_addr,
+    input logic [ STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] ord_wmask,
+    input logic [     S-1:0]                        pass_o2i_req,
+    input logic [WORD_W-1:0]                        pass_o2i_addr,
+    input logic                                     pass_o2i_lane,
 
     // E_i2o: outer reads, inner writes
-    input logic [     S-1:0]                 out_i2o_req,
-    input logic [WORD_W-1:0]                 out_i2o_addr,
-    input logic                              out_i2o_odd,
-    input logic [       1:0]                 out_i2o_count,
-    input logic [     S-1:0]                 in_i2o_req,
-    input logic [     S-1:0][    WORD_W-1:0] in_i2o_addr,
-    input logic [     S-1:0][EXT_PAIR_W-1:0] in_i2o_wmask,
-    input logic                              pass_start,
-    input logic [     S-1:0]                 pass_i2o_req,
-    input logic [     S-1:0][    WORD_W-1:0] pass_i2o_addr,
-    input logic [     S-1:0][EXT_PAIR_W-1:0] pass_i2o_wmask,
+    input logic [  STEPS-1:0][         S-1:0]                 out_i2o_req,
+    input logic [  STEPS-1:0][    WORD_W-1:0]                 out_i2o_addr,
+    input logic                                               out_i2o_odd,
+    input logic [VALUE_W-1:0]                                 out_i2o_count,
+    input logic [  STEPS-1:0][         S-1:0]                 in_i2o_req,
+    input logic [  STEPS-1:0][         S-1:0][    WORD_W-1:0] in_i2o_addr,
+    input logic [  STEPS-1:0][         S-1:0][EXT_PAIR_W-1:0] in_i2o_wmask,
+    input logic                                               pass_start,
+    input logic [      S-1:0]                                 pass_i2o_req,
+    input logic [      S-1:0][    WORD_W-1:0]                 pass_i2o_addr,
+    input logic [      S-1:0][EXT_PAIR_W-1:0]                 pass_i2o_wmask,
 
     // Decision memory
     input logic                                  dec_buffer,
@@ -55,21 +57,54 @@ module rsc_decoder_chk
     input logic [DEC_ADDR_W-1:0]                 rd_addr
 );
 
-  // One access per bank per clock
+  // One access per bank and port per clock
   for (genvar b = 0; b < S; b++) begin : g_bank
-    a_o2i_one_access :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {in_o2i_req[b], out_o2i_req[b], ord_req[b], pass_o2i_req[b]}
-    ));
+    for (genvar p = 0; p < STEPS; p++) begin : g_port
+      logic pass_o2i;
+      logic pass_i2o;
 
-    a_i2o_one_access :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {out_i2o_req[b], in_i2o_req[b], pass_i2o_req[b]}
-    ));
+      assign pass_o2i = p == 0 && pass_o2i_req[b];
+      assign pass_i2o = p == 0 && pass_i2o_req[b];
+
+      a_o2i_one_access :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {in_o2i_req[p][b], out_o2i_req[p][b], ord_req[p][b], pass_o2i}
+      ));
+
+      a_i2o_one_access :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {out_i2o_req[p][b], in_i2o_req[p][b], pass_i2o}
+      ));
+    end
 
     a_dec_one_access :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(dec_wr_req[b] && rd_req && rd_bank == LANE_W'(b) && (rd_both || rd_buffer == dec_buffer)));
+  end
+
+  // Two writes to one word of a bank in one clock, which the array merges
+  if (STEPS > 1) begin : g_merged
+    logic [S-1:0] i2o_merged;
+    logic [S-1:0] ord_merged;
+    logic [S-1:0] out_merged;
+
+    for (genvar b = 0; b < S; b++) begin : g_bank
+      assign i2o_merged[b] = in_i2o_req[0][b] && in_i2o_req[1][b] &&
+          in_i2o_addr[0][b] == in_i2o_addr[1][b];
+      assign ord_merged[b] = ord_req[0][b] && ord_req[1][b] && ord_addr[0][b] == ord_addr[1][b];
+      assign out_merged[b] = out_o2i_req[0][b] && out_o2i_req[1][b] &&
+          out_o2i_addr[0][b] == out_o2i_addr[1][b];
+    end
+
+    c_i2o_merged_write :
+    cover property (@(posedge clk) disable iff (!rst_n) |i2o_merged);
+
+    c_ord_merged_write :
+    cover property (@(posedge clk) disable iff (!rst_n) |ord_merged);
+
+    // The outer results of a lane fill two different words of its bank
+    a_outer_words_differ :
+    assert property (@(posedge clk) disable iff (!rst_n) !(|out_merged));
   end
 
   // Written-bit shadows, cleared when a job starts
@@ -100,17 +135,20 @@ module rsc_decoder_chk
       end
       for (int b = 0; b < S; b++) begin
         // Reads of words this job has not written
-        if (in_o2i_req[b] && !o2i_written[b][in_o2i_addr][in_o2i_lane]) begin
-          read_unwritten = 1'b1;
+        for (int p = 0; p < STEPS; p++) begin
+          if (in_o2i_req[p][b] && !o2i_written[b][in_o2i_addr[p]][in_o2i_lane[p]]) begin
+            read_unwritten = 1'b1;
+          end
+          for (int h = 0; h < 2; h++) begin
+            if (out_i2o_req[p][b] && 2 * p + h >= 32'(out_i2o_odd) &&
+                2 * p + h < 32'(out_i2o_odd) + 32'(out_i2o_count) &&
+                !i2o_written[b][out_i2o_addr[p]][h]) begin
+              read_unwritten = 1'b1;
+            end
+          end
         end
         if (pass_o2i_req[b] && !o2i_written[b][pass_o2i_addr][pass_o2i_lane]) begin
           read_unwritten = 1'b1;
-        end
-        if (out_i2o_req[b]) begin
-          if (!out_i2o_odd && !i2o_written[b][out_i2o_addr][0]) read_unwritten = 1'b1;
-          if ((out_i2o_odd || out_i2o_count == 2'd2) && !i2o_written[b][out_i2o_addr][1]) begin
-            read_unwritten = 1'b1;
-          end
         end
         if (rd_req && rd_bank == LANE_W'(b)) begin
           if (!dec_written[rd_buffer][b][rd_addr]) read_unwritten = 1'b1;
@@ -119,14 +157,16 @@ module rsc_decoder_chk
 
         // Record writes
         for (int lane = 0; lane < 2; lane++) begin
-          if (out_o2i_req[b] && out_o2i_wmask[b][lane*LLR_W]) begin
-            o2i_written[b][out_o2i_addr[b]][lane] = 1'b1;
-          end
-          if (in_i2o_req[b] && in_i2o_wmask[b][lane*LLR_W]) begin
-            i2o_written[b][in_i2o_addr[b]][lane] = 1'b1;
-          end
-          if (ord_req[b] && ord_wmask[b][lane*LLR_W]) begin
-            o2i_written[b][ord_addr[b]][lane] = 1'b1;
+          for (int p = 0; p < STEPS; p++) begin
+            if (out_o2i_req[p][b] && out_o2i_wmask[p][b][lane*LLR_W]) begin
+              o2i_written[b][out_o2i_addr[p][b]][lane] = 1'b1;
+            end
+            if (in_i2o_req[p][b] && in_i2o_wmask[p][b][lane*LLR_W]) begin
+              i2o_written[b][in_i2o_addr[p][b]][lane] = 1'b1;
+            end
+            if (ord_req[p][b] && ord_wmask[p][b][lane*LLR_W]) begin
+              o2i_written[b][ord_addr[p][b]][lane] = 1'b1;
+            end
           end
           if (pass_i2o_req[b] && pass_i2o_wmask[b][lane*LLR_W]) begin
             if (pass_written[b][pass_i2o_addr[b]][lane]) pass_twice = 1'b1;
@@ -157,6 +197,7 @@ endmodule
 
 bind rsc_decoder rsc_decoder_chk #(
     .S        (S),
+    .STEPS    (STEPS),
     .EXT_DEPTH(EXT_DEPTH),
     .DEC_DEPTH(DEC_DEPTH)
 ) u_decoder_chk (

@@ -29,7 +29,8 @@ module rsc_dp_tb;
   rsc_axi_wr_if dma ();
 
   rsc_decoder #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -225,8 +226,11 @@ module rsc_dp_tb;
     dma.req_ready <= ($urandom_range(3) != 0);
 
     // Accept write data in three clocks of four, or once a period on average when asked
-    dma.data_ready <= (data_ready_period > 0) ? ($urandom_range(data_ready_period - 1) == 0) :
-        ($urandom_range(3) != 0);
+    dma.data_ready <= (data_ready_period > 0) ? ($urandom_range(
+        data_ready_period - 1
+    ) == 0) : ($urandom_range(
+        3
+    ) != 0);
   end
 
   always @(posedge clk) begin
@@ -304,30 +308,40 @@ module rsc_dp_tb;
     return int'($signed(value));
   endfunction
 
+  int merged_writes = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int b = 0; b < S; b++) begin
-        if (dut.i2o_req[b] && dut.i2o_we[b]) begin
-          for (int lane = 0; lane < 2; lane++) begin
-            if (dut.i2o_wmask[b][lane*LLR_W]) begin
-              int index;
-              index = b * w + 2 * int'(dut.i2o_addr[b]) + lane;
-              if (wr_i2o[index]) fail($sformatf("E_i2o[%0d] written twice in one half", index));
-              sh_i2o[index] = ext_value(dut.i2o_wdata[b][lane*LLR_W+:LLR_W]);
-              wr_i2o[index] = 1'b1;
+        for (int p = 0; p < STEPS; p++) begin
+          if (dut.i2o_req[p][b] && dut.i2o_we[p][b]) begin
+            for (int lane = 0; lane < 2; lane++) begin
+              if (dut.i2o_wmask[p][b][lane*LLR_W]) begin
+                int index;
+                index = b * w + 2 * int'(dut.i2o_addr[p][b]) + lane;
+                if (wr_i2o[index]) fail($sformatf("E_i2o[%0d] written twice in one half", index));
+                sh_i2o[index] = ext_value(dut.i2o_wdata[p][b][lane*LLR_W+:LLR_W]);
+                wr_i2o[index] = 1'b1;
+              end
+            end
+          end
+          if (dut.o2i_req[p][b] && dut.o2i_we[p][b]) begin
+            for (int lane = 0; lane < 2; lane++) begin
+              if (dut.o2i_wmask[p][b][lane*LLR_W]) begin
+                int index;
+                index = b * w + 2 * int'(dut.o2i_addr[p][b]) + lane;
+                if (wr_o2i[index]) fail($sformatf("E_o2i[%0d] written twice in one half", index));
+                sh_o2i[index] = ext_value(dut.o2i_wdata[p][b][lane*LLR_W+:LLR_W]);
+                wr_o2i[index] = 1'b1;
+              end
             end
           end
         end
-        if (dut.o2i_req[b] && dut.o2i_we[b]) begin
-          for (int lane = 0; lane < 2; lane++) begin
-            if (dut.o2i_wmask[b][lane*LLR_W]) begin
-              int index;
-              index = b * w + 2 * int'(dut.o2i_addr[b]) + lane;
-              if (wr_o2i[index]) fail($sformatf("E_o2i[%0d] written twice in one half", index));
-              sh_o2i[index] = ext_value(dut.o2i_wdata[b][lane*LLR_W+:LLR_W]);
-              wr_o2i[index] = 1'b1;
-            end
-          end
+
+        // Count the same-word writes of the two ports, which the array merges
+        if (STEPS > 1 && dut.i2o_req[0][b] && dut.i2o_we[0][b] && dut.i2o_req[STEPS-1][b] &&
+            dut.i2o_we[STEPS-1][b] && dut.i2o_addr[0][b] == dut.i2o_addr[STEPS-1][b]) begin
+          merged_writes++;
         end
         if (dut.dec_wr_req[b]) begin
           sh_dec[b][dut.dec_wr_addr[b]] = dut.dec_wr_data[b];
@@ -792,8 +806,8 @@ module rsc_dp_tb;
       // A job that stops early reports the outer halves completed before the stop
       if (run == 0 && status_expected != exp_status && expect_iters >= 0) begin
         if (int'(job.done_iters) != expect_iters) begin
-          fail($sformatf("iterations %0d after the early stop, expected %0d", job.done_iters,
-                         expect_iters));
+          fail($sformatf(
+               "iterations %0d after the early stop, expected %0d", job.done_iters, expect_iters));
         end
       end
       if (status_expected == exp_status) begin
@@ -847,6 +861,10 @@ module rsc_dp_tb;
     if (pass_clocks && pass_halves_timed == 0) fail("no correction pass was timed");
     if (o2i_used >= 0 || o2i_unused >= 0 || o2i_early >= 0)
       fail("an E_o2i value was never flipped");
+
+    if (STEPS > 1) begin
+      $display("[%0t] %0d merged same-word E_i2o writes", $time, merged_writes);
+    end
 
     if (errors == 0) begin
       $display("PASS: %0d halves checked", halves_checked);

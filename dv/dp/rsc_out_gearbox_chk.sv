@@ -8,7 +8,7 @@ module rsc_out_gearbox_chk (
 
   // The controller counts done as the end of a lane's half, so it must leave reset low
   a_done_low_after_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !done);
+  assert property (@(posedge clk) !rst_n |=> !done);
 
 endmodule
 

@@ -1,7 +1,10 @@
 // Outer gearbox FIFO checks
 
 module rsc_outer_gearbox_chk #(
+    parameter  int unsigned STEPS   = 1,
     parameter  int unsigned DEPTH   = 16,
+    localparam int unsigned VALUES  = 2 * STEPS,
+    localparam int unsigned VALUE_W = $clog2(VALUES + 1),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
@@ -10,8 +13,8 @@ module rsc_outer_gearbox_chk #(
     input logic               kill,
     input logic [COUNT_W-1:0] count,
     input logic [COUNT_W-1:0] reserved,
-    input logic [        1:0] push_count,
-    input logic [        1:0] pop
+    input logic [VALUE_W-1:0] push_count,
+    input logic [VALUE_W-1:0] pop
 );
 
   a_no_overflow :
@@ -27,11 +30,12 @@ module rsc_outer_gearbox_chk #(
       32'(push_count) <= 32'(reserved));
 
   a_push_count :
-  assert property (@(posedge clk) disable iff (!rst_n) push_count != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(push_count) <= VALUES);
 
 endmodule
 
 bind rsc_outer_gearbox rsc_outer_gearbox_chk #(
+    .STEPS(STEPS),
     .DEPTH(DEPTH)
 ) u_outer_gearbox_chk (
     .clk       (clk),

@@ -1,0 +1,1 @@
+dv/dp/rsc_outer_tb.sv
