@@ -170,7 +170,8 @@ module rsc_decoder
 
   rsc_ext_mem #(
       .S    (S),
-      .DEPTH(EXT_DEPTH)
+      .DEPTH(EXT_DEPTH),
+      .STEPS(STEPS)
   ) u_e_o2i (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -185,7 +186,8 @@ module rsc_decoder
 
   rsc_ext_mem #(
       .S    (S),
-      .DEPTH(EXT_DEPTH)
+      .DEPTH(EXT_DEPTH),
+      .STEPS(STEPS)
   ) u_e_i2o (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -212,7 +214,7 @@ module rsc_decoder
   logic [S-1:0][STEPS-1:0] own_valid;
   logic [S-1:0][STEPS-1:0] own_hard_m;
   logic sched_done;
-  logic [S-1:0] llr_parity_err;
+  logic [STEPS-1:0][S-1:0] llr_parity_err;
   logic [S-1:0][STEPS-1:0] in_valid;
   logic [S-1:0][STEPS-1:0] in_first;
   logic [S-1:0][STEPS-1:0] in_known;
@@ -232,10 +234,12 @@ module rsc_decoder
   mem_id_e in_parity_mem;
   logic [AXI_ADDR_W-1:0] in_parity_addr;
 
-  // Split the channel parity error by bank
+  // Split the channel parity error by port and bank
   always_comb begin
-    for (int b = 0; b < S; b++) begin
-      llr_parity_err[b] = llr.rd_parity_err && llr.rd_err_bank == BANK_W'(b);
+    for (int p = 0; p < STEPS; p++) begin
+      for (int b = 0; b < S; b++) begin
+        llr_parity_err[p][b] = llr.rd_parity_err[p] && llr.rd_err_bank[p] == BANK_W'(b);
+      end
     end
   end
 

@@ -83,7 +83,10 @@ module rsc_top
   rsc_job_ctl_if job_ctl ();
   rsc_rx_sym_if rx_sym ();
   rsc_frame_if frame ();
-  rsc_llr_rd_if #(.S(S)) llr_rd ();
+  rsc_llr_rd_if #(
+      .S    (S),
+      .STEPS(STEPS)
+  ) llr_rd ();
   rsc_job_if dec_job ();
   rsc_job_if enc_job ();
   rsc_axi_rd_if desc_rd ();
@@ -139,7 +142,8 @@ module rsc_top
   );
 
   rsc_llr_store #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_llr_store (
       .clk  (clk),
       .rst_n(rst_n),
@@ -149,7 +153,8 @@ module rsc_top
 
   // Decode datapath
   rsc_decoder #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_decoder (
       .clk  (clk),
       .rst_n(rst_n),

@@ -25,7 +25,10 @@ module rsc_dp_tb;
   always #5 clk = !clk;
 
   rsc_job_if job ();
-  rsc_llr_rd_if #(.S(S)) llr ();
+  rsc_llr_rd_if #(
+      .S    (S),
+      .STEPS(STEPS)
+  ) llr ();
   rsc_axi_wr_if dma ();
 
   rsc_decoder #(
@@ -175,25 +178,27 @@ module rsc_dp_tb;
     $fclose(fd);
   endtask
 
-  // Frame store with two clocks of read latency
+  // Frame store with two clocks of read latency, one read per port
   logic flip_frame;
-  logic store_valid;
-  logic store_parity_err;
-  llr_t [S-1:0] store_llr;
+  logic [STEPS-1:0] store_valid;
+  logic [STEPS-1:0] store_parity_err;
+  llr_t [STEPS-1:0][S-1:0] store_llr;
 
   always_ff @(posedge clk) begin
     store_valid <= llr.rd_en;
-    store_parity_err <= 1'b0;
+    store_parity_err <= '0;
 
     // Fail the reads issued in the clock of a stop kill, which the decoder must discard
-    if (kill_parity && rst_n && job.stop && llr.rd_en && dut.feed_kill) begin
-      store_parity_err  <= 1'b1;
-      kill_parity_count <= kill_parity_count + 1;
+    if (kill_parity && rst_n && job.stop && llr.rd_en[0] && dut.feed_kill) begin
+      store_parity_err[0] <= 1'b1;
+      kill_parity_count   <= kill_parity_count + 1;
     end
 
-    if (llr.rd_en) begin
-      for (int b = 0; b < S; b++) begin
-        store_llr[b] <= chan[b*w+int'(llr.rd_offset)];
+    for (int p = 0; p < STEPS; p++) begin
+      if (llr.rd_en[p]) begin
+        for (int b = 0; b < S; b++) begin
+          store_llr[p][b] <= chan[b*w+int'(llr.rd_offset[p])];
+        end
       end
     end
 
@@ -631,19 +636,27 @@ module rsc_dp_tb;
   end
 
   // Flip the upper value of two E_i2o pairs in a row of bank 0 when the outer half of the chosen
-  // iteration starts. The reader takes both as whole pairs, and the first one must be named.
+  // iteration starts. The reader takes both as whole pairs, and the first one must be named. With
+  // +i2o_flip_one only the second pair is flipped, which two steps a clock read on port B.
+  bit i2o_flip_one = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n && i2o_flip_iteration > 0 && dut.outer_start &&
         int'(dut.u_iter_ctrl.iteration) == i2o_flip_iteration) begin
-      $display("[%0t] flipping the upper values of E_i2o bank 0 words %0d and %0d", $time,
-               I2O_FLIP_WORD, I2O_FLIP_WORD + 1);
-      dut.u_e_i2o.g_bank[0].u_ram.flip_bit(I2O_FLIP_WORD, LLR_W);
+      if (i2o_flip_one) begin
+        $display("[%0t] flipping the upper value of E_i2o bank 0 word %0d", $time,
+                 I2O_FLIP_WORD + 1);
+      end else begin
+        $display("[%0t] flipping the upper values of E_i2o bank 0 words %0d and %0d", $time,
+                 I2O_FLIP_WORD, I2O_FLIP_WORD + 1);
+        dut.u_e_i2o.g_bank[0].u_ram.flip_bit(I2O_FLIP_WORD, LLR_W);
 
-      // Let the macro take the first flip before the second, as both pass through one event
-      #1;
+        // Let the macro take the first flip before the second, as both pass through one event
+        #1;
+      end
       dut.u_e_i2o.g_bank[0].u_ram.flip_bit(I2O_FLIP_WORD + 1, LLR_W);
       exp_err_mem = MEM_EXT_I2O;
-      exp_err_addr = AXI_ADDR_W'(I2O_FLIP_WORD);
+      exp_err_addr = AXI_ADDR_W'(i2o_flip_one ? I2O_FLIP_WORD + 1 : I2O_FLIP_WORD);
       i2o_flip_iteration = 0;
     end
   end
@@ -683,6 +696,7 @@ module rsc_dp_tb;
     void'($value$plusargs("dec_flip_iter=%d", dec_flip_iteration));
     dec_flip_other = $test$plusargs("dec_flip_other");
     void'($value$plusargs("i2o_flip_iter=%d", i2o_flip_iteration));
+    i2o_flip_one = $test$plusargs("i2o_flip_one");
     void'($value$plusargs("expect_iters=%d", expect_iters));
     void'($value$plusargs("data_ready_period=%d", data_ready_period));
     kill_parity = $test$plusargs("kill_parity");
