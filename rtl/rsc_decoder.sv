@@ -490,13 +490,17 @@ module rsc_decoder
       assign siso[e].in_tag = steps.tag;
     end
 
-    rsc_siso_engine u_engine (
+    rsc_siso_engine #(
+        .STEPS(STEPS)
+    ) u_engine (
         .clk  (clk),
         .rst_n(rst_n),
         .siso (siso[ENGINE_SOVA])
     );
 
-    rsc_map_engine u_map_engine (
+    rsc_map_engine #(
+        .STEPS(STEPS)
+    ) u_map_engine (
         .clk  (clk),
         .rst_n(rst_n),
         .siso (siso[ENGINE_MAP])
