@@ -244,7 +244,8 @@ module rsc_decoder
   end
 
   rsc_inner_sched #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_inner (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -260,7 +261,7 @@ module rsc_decoder
       .corrected     (inner_corrected),
       .llr_req       (llr.rd_en),
       .llr_offset    (llr.rd_offset),
-      .llr_data      (llr.rd_llr[0]),
+      .llr_data      (llr.rd_llr),
       .llr_parity_err(llr_parity_err),
       .o2i_req       (in_o2i_req),
       .o2i_addr      (in_o2i_addr),
@@ -296,19 +297,20 @@ module rsc_decoder
   );
 
   // Boundary chain and correction pass
-  logic [S-1:0] pass_o2i_req;
-  logic [WORD_W-1:0] pass_o2i_addr;
-  logic [S-1:0] pass_i2o_req;
-  logic [S-1:0][WORD_W-1:0] pass_i2o_addr;
-  logic [S-1:0][EXT_PAIR_W-1:0] pass_i2o_wdata;
-  logic [S-1:0][EXT_PAIR_W-1:0] pass_i2o_wmask;
+  logic [STEPS-1:0][S-1:0] pass_o2i_req;
+  logic [STEPS-1:0][WORD_W-1:0] pass_o2i_addr;
+  logic [STEPS-1:0][S-1:0] pass_i2o_req;
+  logic [STEPS-1:0][S-1:0][WORD_W-1:0] pass_i2o_addr;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] pass_i2o_wdata;
+  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] pass_i2o_wmask;
   logic correct_done;
   logic correct_parity_err;
   mem_id_e correct_parity_mem;
   logic [AXI_ADDR_W-1:0] correct_parity_addr;
 
   rsc_inner_pass #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) u_correct (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -322,8 +324,8 @@ module rsc_decoder
       .own_hard_m    (own_hard_m),
       .o2i_req       (pass_o2i_req),
       .o2i_addr      (pass_o2i_addr),
-      .o2i_rdata     (o2i_rdata[0]),
-      .o2i_parity_err(o2i_parity_err[0]),
+      .o2i_rdata     (o2i_rdata),
+      .o2i_parity_err(o2i_parity_err),
       .i2o_req       (pass_i2o_req),
       .i2o_addr      (pass_i2o_addr),
       .i2o_wdata     (pass_i2o_wdata),
@@ -593,26 +595,23 @@ module rsc_decoder
 
   assign engines_quiet = quiet_count == QUIET_W'(QUIET_CLOCKS);
 
-  // Join the users of each port, one at a time. The correction pass uses port A alone.
+  // Join the users of each port, one at a time
   always_comb begin
     for (int p = 0; p < STEPS; p++) begin
       for (int b = 0; b < S; b++) begin
-        logic pass_o2i;
-        logic pass_i2o;
-        pass_o2i = p == 0 && pass_o2i_req[b];
-        pass_i2o = p == 0 && pass_i2o_req[b];
-        o2i_req[p][b] = in_o2i_req[p][b] || out_o2i_req[p][b] || ord_req[p][b] || pass_o2i;
+        o2i_req[p][b] = in_o2i_req[p][b] || out_o2i_req[p][b] || ord_req[p][b] ||
+            pass_o2i_req[p][b];
         o2i_we[p][b] = out_o2i_req[p][b] || ord_req[p][b];
         o2i_addr[p][b] = out_o2i_req[p][b] ? out_o2i_addr[p][b] : ord_req[p][b] ? ord_addr[p][b] :
-            pass_o2i ? pass_o2i_addr : in_o2i_addr[p];
+            pass_o2i_req[p][b] ? pass_o2i_addr[p] : in_o2i_addr[p];
         o2i_wdata[p][b] = out_o2i_req[p][b] ? out_o2i_wdata[p][b] : ord_wdata[p][b];
         o2i_wmask[p][b] = out_o2i_req[p][b] ? out_o2i_wmask[p][b] : ord_wmask[p][b];
-        i2o_req[p][b] = out_i2o_req[p][b] || in_i2o_req[p][b] || pass_i2o;
-        i2o_we[p][b] = in_i2o_req[p][b] || pass_i2o;
-        i2o_addr[p][b] = in_i2o_req[p][b] ? in_i2o_addr[p][b] : pass_i2o ? pass_i2o_addr[b] :
-            out_i2o_addr[p];
-        i2o_wdata[p][b] = in_i2o_req[p][b] ? in_i2o_wdata[p][b] : pass_i2o_wdata[b];
-        i2o_wmask[p][b] = in_i2o_req[p][b] ? in_i2o_wmask[p][b] : pass_i2o_wmask[b];
+        i2o_req[p][b] = out_i2o_req[p][b] || in_i2o_req[p][b] || pass_i2o_req[p][b];
+        i2o_we[p][b] = in_i2o_req[p][b] || pass_i2o_req[p][b];
+        i2o_addr[p][b] = in_i2o_req[p][b] ? in_i2o_addr[p][b] :
+            pass_i2o_req[p][b] ? pass_i2o_addr[p][b] : out_i2o_addr[p];
+        i2o_wdata[p][b] = in_i2o_req[p][b] ? in_i2o_wdata[p][b] : pass_i2o_wdata[p][b];
+        i2o_wmask[p][b] = in_i2o_req[p][b] ? in_i2o_wmask[p][b] : pass_i2o_wmask[p][b];
       end
     end
   end

@@ -20,31 +20,31 @@ module rsc_decoder_chk
     // E_o2i: inner reads, outer writes, port A first
     input logic [STEPS-1:0][     S-1:0]                 in_o2i_req,
     input logic [STEPS-1:0][WORD_W-1:0]                 in_o2i_addr,
-    input logic [STEPS-1:0]                             in_o2i_lane,
+    input logic [STEPS-1:0][   W_W-1:0]                 in_o2i_offset,
     input logic [STEPS-1:0][     S-1:0]                 out_o2i_req,
     input logic [STEPS-1:0][     S-1:0][    WORD_W-1:0] out_o2i_addr,
     input logic [STEPS-1:0][     S-1:0][EXT_PAIR_W-1:0] out_o2i_wmask,
 
-    // E_o2i in the first inner half of a general code: inner-order writes, then pass reads on port A
-    input logic [ STEPS-1:0][S-1:0]                 ord_req,
-    input logic [ STEPS-1:0][S-1:0][    WORD_W-1:0] ord_addr,
-    input logic [ STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] ord_wmask,
-    input logic [     S-1:0]                        pass_o2i_req,
-    input logic [WORD_W-1:0]                        pass_o2i_addr,
-    input logic                                     pass_o2i_lane,
+    // E_o2i in the first inner half of a general code: inner-order writes, then pass reads
+    input logic [STEPS-1:0][     S-1:0]                 ord_req,
+    input logic [STEPS-1:0][     S-1:0][    WORD_W-1:0] ord_addr,
+    input logic [STEPS-1:0][     S-1:0][EXT_PAIR_W-1:0] ord_wmask,
+    input logic [STEPS-1:0][     S-1:0]                 pass_o2i_req,
+    input logic [STEPS-1:0][WORD_W-1:0]                 pass_o2i_addr,
+    input logic [STEPS-1:0][   W_W-1:0]                 pass_o2i_offset,
 
     // E_i2o: outer reads, inner writes
-    input logic [  STEPS-1:0][         S-1:0]                 out_i2o_req,
-    input logic [  STEPS-1:0][    WORD_W-1:0]                 out_i2o_addr,
-    input logic                                               out_i2o_odd,
-    input logic [VALUE_W-1:0]                                 out_i2o_count,
-    input logic [  STEPS-1:0][         S-1:0]                 in_i2o_req,
-    input logic [  STEPS-1:0][         S-1:0][    WORD_W-1:0] in_i2o_addr,
-    input logic [  STEPS-1:0][         S-1:0][EXT_PAIR_W-1:0] in_i2o_wmask,
-    input logic                                               pass_start,
-    input logic [      S-1:0]                                 pass_i2o_req,
-    input logic [      S-1:0][    WORD_W-1:0]                 pass_i2o_addr,
-    input logic [      S-1:0][EXT_PAIR_W-1:0]                 pass_i2o_wmask,
+    input logic [  STEPS-1:0][     S-1:0]                 out_i2o_req,
+    input logic [  STEPS-1:0][WORD_W-1:0]                 out_i2o_addr,
+    input logic                                           out_i2o_odd,
+    input logic [VALUE_W-1:0]                             out_i2o_count,
+    input logic [  STEPS-1:0][     S-1:0]                 in_i2o_req,
+    input logic [  STEPS-1:0][     S-1:0][    WORD_W-1:0] in_i2o_addr,
+    input logic [  STEPS-1:0][     S-1:0][EXT_PAIR_W-1:0] in_i2o_wmask,
+    input logic                                           pass_start,
+    input logic [  STEPS-1:0][     S-1:0]                 pass_i2o_req,
+    input logic [  STEPS-1:0][     S-1:0][    WORD_W-1:0] pass_i2o_addr,
+    input logic [  STEPS-1:0][     S-1:0][EXT_PAIR_W-1:0] pass_i2o_wmask,
 
     // Decision memory
     input logic                                  dec_buffer,
@@ -60,20 +60,14 @@ module rsc_decoder_chk
   // One access per bank and port per clock
   for (genvar b = 0; b < S; b++) begin : g_bank
     for (genvar p = 0; p < STEPS; p++) begin : g_port
-      logic pass_o2i;
-      logic pass_i2o;
-
-      assign pass_o2i = p == 0 && pass_o2i_req[b];
-      assign pass_i2o = p == 0 && pass_i2o_req[b];
-
       a_o2i_one_access :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-          {in_o2i_req[p][b], out_o2i_req[p][b], ord_req[p][b], pass_o2i}
+          {in_o2i_req[p][b], out_o2i_req[p][b], ord_req[p][b], pass_o2i_req[p][b]}
       ));
 
       a_i2o_one_access :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-          {out_i2o_req[p][b], in_i2o_req[p][b], pass_i2o}
+          {out_i2o_req[p][b], in_i2o_req[p][b], pass_i2o_req[p][b]}
       ));
     end
 
@@ -136,7 +130,7 @@ module rsc_decoder_chk
       for (int b = 0; b < S; b++) begin
         // Reads of words this job has not written
         for (int p = 0; p < STEPS; p++) begin
-          if (in_o2i_req[p][b] && !o2i_written[b][in_o2i_addr[p]][in_o2i_lane[p]]) begin
+          if (in_o2i_req[p][b] && !o2i_written[b][in_o2i_addr[p]][in_o2i_offset[p][0]]) begin
             read_unwritten = 1'b1;
           end
           for (int h = 0; h < 2; h++) begin
@@ -147,8 +141,10 @@ module rsc_decoder_chk
             end
           end
         end
-        if (pass_o2i_req[b] && !o2i_written[b][pass_o2i_addr][pass_o2i_lane]) begin
-          read_unwritten = 1'b1;
+        for (int p = 0; p < STEPS; p++) begin
+          if (pass_o2i_req[p][b] && !o2i_written[b][pass_o2i_addr[p]][pass_o2i_offset[p][0]]) begin
+            read_unwritten = 1'b1;
+          end
         end
         if (rd_req && rd_bank == LANE_W'(b)) begin
           if (!dec_written[rd_buffer][b][rd_addr]) read_unwritten = 1'b1;
@@ -168,10 +164,12 @@ module rsc_decoder_chk
               o2i_written[b][ord_addr[p][b]][lane] = 1'b1;
             end
           end
-          if (pass_i2o_req[b] && pass_i2o_wmask[b][lane*LLR_W]) begin
-            if (pass_written[b][pass_i2o_addr[b]][lane]) pass_twice = 1'b1;
-            pass_written[b][pass_i2o_addr[b]][lane] = 1'b1;
-            i2o_written[b][pass_i2o_addr[b]][lane]  = 1'b1;
+          for (int p = 0; p < STEPS; p++) begin
+            if (pass_i2o_req[p][b] && pass_i2o_wmask[p][b][lane*LLR_W]) begin
+              if (pass_written[b][pass_i2o_addr[p][b]][lane]) pass_twice = 1'b1;
+              pass_written[b][pass_i2o_addr[p][b]][lane] = 1'b1;
+              i2o_written[b][pass_i2o_addr[p][b]][lane]  = 1'b1;
+            end
           end
         end
         if (dec_wr_req[b]) begin
@@ -201,39 +199,39 @@ bind rsc_decoder rsc_decoder_chk #(
     .EXT_DEPTH(EXT_DEPTH),
     .DEC_DEPTH(DEC_DEPTH)
 ) u_decoder_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .job_start     (job.start),
-    .outer_start   (outer_start),
-    .in_o2i_req    (in_o2i_req),
-    .in_o2i_addr   (in_o2i_addr),
-    .in_o2i_lane   (u_inner.qpp_offset[0]),
-    .out_o2i_req   (out_o2i_req),
-    .out_o2i_addr  (out_o2i_addr),
-    .out_o2i_wmask (out_o2i_wmask),
-    .ord_req       (ord_req),
-    .ord_addr      (ord_addr),
-    .ord_wmask     (ord_wmask),
-    .pass_o2i_req  (pass_o2i_req),
-    .pass_o2i_addr (pass_o2i_addr),
-    .pass_o2i_lane (u_correct.position[0]),
-    .out_i2o_req   (out_i2o_req),
-    .out_i2o_addr  (out_i2o_addr),
-    .out_i2o_odd   (u_outer_reader.offset[0]),
-    .out_i2o_count (u_outer_reader.count),
-    .in_i2o_req    (in_i2o_req),
-    .in_i2o_addr   (in_i2o_addr),
-    .in_i2o_wmask  (in_i2o_wmask),
-    .pass_start    (u_correct.pass_go),
-    .pass_i2o_req  (pass_i2o_req),
-    .pass_i2o_addr (pass_i2o_addr),
-    .pass_i2o_wmask(pass_i2o_wmask),
-    .dec_buffer    (dec_buffer),
-    .dec_wr_req    (dec_wr_req),
-    .dec_wr_addr   (dec_wr_addr),
-    .rd_req        (rd_req),
-    .rd_both       (rd_both),
-    .rd_buffer     (rd_buffer),
-    .rd_bank       (rd_bank),
-    .rd_addr       (rd_addr)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_start      (job.start),
+    .outer_start    (outer_start),
+    .in_o2i_req     (in_o2i_req),
+    .in_o2i_addr    (in_o2i_addr),
+    .in_o2i_offset  (u_inner.qpp_offset),
+    .out_o2i_req    (out_o2i_req),
+    .out_o2i_addr   (out_o2i_addr),
+    .out_o2i_wmask  (out_o2i_wmask),
+    .ord_req        (ord_req),
+    .ord_addr       (ord_addr),
+    .ord_wmask      (ord_wmask),
+    .pass_o2i_req   (pass_o2i_req),
+    .pass_o2i_addr  (pass_o2i_addr),
+    .pass_o2i_offset(u_correct.step_position),
+    .out_i2o_req    (out_i2o_req),
+    .out_i2o_addr   (out_i2o_addr),
+    .out_i2o_odd    (u_outer_reader.offset[0]),
+    .out_i2o_count  (u_outer_reader.count),
+    .in_i2o_req     (in_i2o_req),
+    .in_i2o_addr    (in_i2o_addr),
+    .in_i2o_wmask   (in_i2o_wmask),
+    .pass_start     (u_correct.pass_go),
+    .pass_i2o_req   (pass_i2o_req),
+    .pass_i2o_addr  (pass_i2o_addr),
+    .pass_i2o_wmask (pass_i2o_wmask),
+    .dec_buffer     (dec_buffer),
+    .dec_wr_req     (dec_wr_req),
+    .dec_wr_addr    (dec_wr_addr),
+    .rd_req         (rd_req),
+    .rd_both        (rd_both),
+    .rd_buffer      (rd_buffer),
+    .rd_bank        (rd_bank),
+    .rd_addr        (rd_addr)
 );
