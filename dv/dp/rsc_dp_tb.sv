@@ -25,11 +25,15 @@ module rsc_dp_tb;
   always #5 clk = !clk;
 
   rsc_job_if job ();
-  rsc_llr_rd_if #(.S(S)) llr ();
+  rsc_llr_rd_if #(
+      .S    (S),
+      .STEPS(STEPS)
+  ) llr ();
   rsc_axi_wr_if dma ();
 
   rsc_decoder #(
-      .S(S)
+      .S    (S),
+      .STEPS(STEPS)
   ) dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -174,25 +178,27 @@ module rsc_dp_tb;
     $fclose(fd);
   endtask
 
-  // Frame store with two clocks of read latency
+  // Frame store with two clocks of read latency, one read per port
   logic flip_frame;
-  logic store_valid;
-  logic store_parity_err;
-  llr_t [S-1:0] store_llr;
+  logic [STEPS-1:0] store_valid;
+  logic [STEPS-1:0] store_parity_err;
+  llr_t [STEPS-1:0][S-1:0] store_llr;
 
   always_ff @(posedge clk) begin
     store_valid <= llr.rd_en;
-    store_parity_err <= 1'b0;
+    store_parity_err <= '0;
 
     // Fail the reads issued in the clock of a stop kill, which the decoder must discard
-    if (kill_parity && rst_n && job.stop && llr.rd_en && dut.feed_kill) begin
-      store_parity_err  <= 1'b1;
-      kill_parity_count <= kill_parity_count + 1;
+    if (kill_parity && rst_n && job.stop && llr.rd_en[0] && dut.feed_kill) begin
+      store_parity_err[0] <= 1'b1;
+      kill_parity_count   <= kill_parity_count + 1;
     end
 
-    if (llr.rd_en) begin
-      for (int b = 0; b < S; b++) begin
-        store_llr[b] <= chan[b*w+int'(llr.rd_offset)];
+    for (int p = 0; p < STEPS; p++) begin
+      if (llr.rd_en[p]) begin
+        for (int b = 0; b < S; b++) begin
+          store_llr[p][b] <= chan[b*w+int'(llr.rd_offset[p])];
+        end
       end
     end
 
@@ -225,8 +231,11 @@ module rsc_dp_tb;
     dma.req_ready <= ($urandom_range(3) != 0);
 
     // Accept write data in three clocks of four, or once a period on average when asked
-    dma.data_ready <= (data_ready_period > 0) ? ($urandom_range(data_ready_period - 1) == 0) :
-        ($urandom_range(3) != 0);
+    dma.data_ready <= (data_ready_period > 0) ? ($urandom_range(
+        data_ready_period - 1
+    ) == 0) : ($urandom_range(
+        3
+    ) != 0);
   end
 
   always @(posedge clk) begin
@@ -304,30 +313,40 @@ module rsc_dp_tb;
     return int'($signed(value));
   endfunction
 
+  int merged_writes = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int b = 0; b < S; b++) begin
-        if (dut.i2o_req[b] && dut.i2o_we[b]) begin
-          for (int lane = 0; lane < 2; lane++) begin
-            if (dut.i2o_wmask[b][lane*LLR_W]) begin
-              int index;
-              index = b * w + 2 * int'(dut.i2o_addr[b]) + lane;
-              if (wr_i2o[index]) fail($sformatf("E_i2o[%0d] written twice in one half", index));
-              sh_i2o[index] = ext_value(dut.i2o_wdata[b][lane*LLR_W+:LLR_W]);
-              wr_i2o[index] = 1'b1;
+        for (int p = 0; p < STEPS; p++) begin
+          if (dut.i2o_req[p][b] && dut.i2o_we[p][b]) begin
+            for (int lane = 0; lane < 2; lane++) begin
+              if (dut.i2o_wmask[p][b][lane*LLR_W]) begin
+                int index;
+                index = b * w + 2 * int'(dut.i2o_addr[p][b]) + lane;
+                if (wr_i2o[index]) fail($sformatf("E_i2o[%0d] written twice in one half", index));
+                sh_i2o[index] = ext_value(dut.i2o_wdata[p][b][lane*LLR_W+:LLR_W]);
+                wr_i2o[index] = 1'b1;
+              end
+            end
+          end
+          if (dut.o2i_req[p][b] && dut.o2i_we[p][b]) begin
+            for (int lane = 0; lane < 2; lane++) begin
+              if (dut.o2i_wmask[p][b][lane*LLR_W]) begin
+                int index;
+                index = b * w + 2 * int'(dut.o2i_addr[p][b]) + lane;
+                if (wr_o2i[index]) fail($sformatf("E_o2i[%0d] written twice in one half", index));
+                sh_o2i[index] = ext_value(dut.o2i_wdata[p][b][lane*LLR_W+:LLR_W]);
+                wr_o2i[index] = 1'b1;
+              end
             end
           end
         end
-        if (dut.o2i_req[b] && dut.o2i_we[b]) begin
-          for (int lane = 0; lane < 2; lane++) begin
-            if (dut.o2i_wmask[b][lane*LLR_W]) begin
-              int index;
-              index = b * w + 2 * int'(dut.o2i_addr[b]) + lane;
-              if (wr_o2i[index]) fail($sformatf("E_o2i[%0d] written twice in one half", index));
-              sh_o2i[index] = ext_value(dut.o2i_wdata[b][lane*LLR_W+:LLR_W]);
-              wr_o2i[index] = 1'b1;
-            end
-          end
+
+        // Count the same-word writes of the two ports, which the array merges
+        if (STEPS > 1 && dut.i2o_req[0][b] && dut.i2o_we[0][b] && dut.i2o_req[STEPS-1][b] &&
+            dut.i2o_we[STEPS-1][b] && dut.i2o_addr[0][b] == dut.i2o_addr[STEPS-1][b]) begin
+          merged_writes++;
         end
         if (dut.dec_wr_req[b]) begin
           sh_dec[b][dut.dec_wr_addr[b]] = dut.dec_wr_data[b];
@@ -617,19 +636,27 @@ module rsc_dp_tb;
   end
 
   // Flip the upper value of two E_i2o pairs in a row of bank 0 when the outer half of the chosen
-  // iteration starts. The reader takes both as whole pairs, and the first one must be named.
+  // iteration starts. The reader takes both as whole pairs, and the first one must be named. With
+  // +i2o_flip_one only the second pair is flipped, which two steps a clock read on port B.
+  bit i2o_flip_one = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n && i2o_flip_iteration > 0 && dut.outer_start &&
         int'(dut.u_iter_ctrl.iteration) == i2o_flip_iteration) begin
-      $display("[%0t] flipping the upper values of E_i2o bank 0 words %0d and %0d", $time,
-               I2O_FLIP_WORD, I2O_FLIP_WORD + 1);
-      dut.u_e_i2o.g_bank[0].u_ram.flip_bit(I2O_FLIP_WORD, LLR_W);
+      if (i2o_flip_one) begin
+        $display("[%0t] flipping the upper value of E_i2o bank 0 word %0d", $time,
+                 I2O_FLIP_WORD + 1);
+      end else begin
+        $display("[%0t] flipping the upper values of E_i2o bank 0 words %0d and %0d", $time,
+                 I2O_FLIP_WORD, I2O_FLIP_WORD + 1);
+        dut.u_e_i2o.g_bank[0].u_ram.flip_bit(I2O_FLIP_WORD, LLR_W);
 
-      // Let the macro take the first flip before the second, as both pass through one event
-      #1;
+        // Let the macro take the first flip before the second, as both pass through one event
+        #1;
+      end
       dut.u_e_i2o.g_bank[0].u_ram.flip_bit(I2O_FLIP_WORD + 1, LLR_W);
       exp_err_mem = MEM_EXT_I2O;
-      exp_err_addr = AXI_ADDR_W'(I2O_FLIP_WORD);
+      exp_err_addr = AXI_ADDR_W'(i2o_flip_one ? I2O_FLIP_WORD + 1 : I2O_FLIP_WORD);
       i2o_flip_iteration = 0;
     end
   end
@@ -669,6 +696,7 @@ module rsc_dp_tb;
     void'($value$plusargs("dec_flip_iter=%d", dec_flip_iteration));
     dec_flip_other = $test$plusargs("dec_flip_other");
     void'($value$plusargs("i2o_flip_iter=%d", i2o_flip_iteration));
+    i2o_flip_one = $test$plusargs("i2o_flip_one");
     void'($value$plusargs("expect_iters=%d", expect_iters));
     void'($value$plusargs("data_ready_period=%d", data_ready_period));
     kill_parity = $test$plusargs("kill_parity");
@@ -792,8 +820,8 @@ module rsc_dp_tb;
       // A job that stops early reports the outer halves completed before the stop
       if (run == 0 && status_expected != exp_status && expect_iters >= 0) begin
         if (int'(job.done_iters) != expect_iters) begin
-          fail($sformatf("iterations %0d after the early stop, expected %0d", job.done_iters,
-                         expect_iters));
+          fail($sformatf(
+               "iterations %0d after the early stop, expected %0d", job.done_iters, expect_iters));
         end
       end
       if (status_expected == exp_status) begin
@@ -847,6 +875,10 @@ module rsc_dp_tb;
     if (pass_clocks && pass_halves_timed == 0) fail("no correction pass was timed");
     if (o2i_used >= 0 || o2i_unused >= 0 || o2i_early >= 0)
       fail("an E_o2i value was never flipped");
+
+    if (STEPS > 1) begin
+      $display("[%0t] %0d merged same-word E_i2o writes", $time, merged_writes);
+    end
 
     if (errors == 0) begin
       $display("PASS: %0d halves checked", halves_checked);
