@@ -18,7 +18,6 @@ ENGINE_UNITS = [
     ("  output calculation", "rsc_output_calc"),
     ("max-log-MAP engine, one of S", "rsc_map_engine"),
     ("  LLR stage", "rsc_map_llr"),
-    ("  window bank, one of four", "rsc_map_window_bank"),
 ]
 TOP_UNITS = [
     ("decoder, all engines", ["u_decoder"]),
