@@ -8,13 +8,21 @@ way. Cases 16 to 18 concern the schedule for general inner codes, whose class an
 correction pass and clock counts are given in the Decoding algorithm specification, sections Inner table classes and
 First inner half of a general code. Cases 19 to 21 were found in the review of the change that selects one slot on
 the configuration path and derives the CRC matrix per job. Cases 22 to 25 were found in the review of the max-log-MAP
-engine and its selection per slot (Decoding algorithm specification, section Max-log-MAP engine). Every case below failed on the plan as it then stood, and the fix is now part of the
-design. The last column names the test or run that covers the case.
+engine and its selection per slot (Decoding algorithm specification, section Max-log-MAP engine). Cases 26 to 29 were found in the
+review of two trellis steps a clock in the large build (Decoding algorithm specification, section Two steps a clock).
+Every case below failed on the plan as it then stood, and the fix is now part of the design. The last column names the test or run that covers the case.
 
 The reviewers also checked these points and found them sound: the metric bound (stored metrics at most 248, candidates
 at most 310 in a 9-bit add), the common interleaver offset of the S lanes, including offsets outside the segment and
 K = 64 on the large build, the two extrinsic arrays at the hand-over between halves, the 72-symbol synchronizer delay for
 slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and crossbar paths against the 15.6 ns clock.
+
+The review of two steps a clock also found these points sound: each step's S frame reads, S prior reads and S extrinsic
+writes fall in S different banks, and the two steps' common offsets always differ, so two writes to one pair word are
+the only conflict between the ports. It also checked the outer reader at two words per lane and clock, the output
+gearbox at four extrinsics per clock, the two-step interleaver recurrence, the two-step tie order, two-step candidates
+within the 9-bit add (at most 372), the stop check inside the next inner half, the recovery paths and the cycle
+budgets.
 
 .. list-table::
    :header-rows: 1
@@ -232,3 +240,44 @@ slips of 8 symbols, the cycle budgets, and the ACS, exchange, interleaver and cr
      - ``map_lengths`` (streams of every length residue modulo 32 with a terminated end, and streams with exactly 32
        steps after a window),
        ``top_map_k8188``
+   * - 26
+     - K = 64 on the large build gives N = 136 and W = 17. Lane 0's first step is at ``j = 0`` and lane 1's at
+       ``j = -17``, so on any grid of step pairs one lane's known start is the second step of a clock. With one valid
+       per clock that lane took a step at position -1, a state other than 0 became reachable, and its results differed
+       from the one-step definition. Every K with an odd W below 32 does the same.
+     - medium
+     - Each step of a clock has its own valid, and every engine takes a first-only, a second-only or a full clock
+       anywhere in a stream. Memory accesses stay on one grid of step pairs, the first step on port A and the second
+       on port B.
+     - ``top_steps_k64`` to ``top_steps_k120`` and their ``_map`` forms (every K with an odd W below 32 at rate 1/2,
+       both algorithms), ``top_steps_k65_2_3``, ``top_steps_k74_3_4``, ``top_steps_k66_4_5``,
+       ``siso_corner_steps2`` and ``map_steps`` (second-only clocks at a known start, mid-stream and at the end)
+   * - 27
+     - From a known start with ``nu`` = 4, a best path of 10 after the first step and 20 after the second, a survivor
+       of 196 against a clipped 255 gives a difference of 79 (reliability 63) in the one-step base at step 4, but 59 if
+       a two-step clock subtracts only the minimum before the pair. A clip makes the offset between the bases differ
+       from state to state, so reliabilities and extrinsics differed from the model.
+     - medium
+     - The two-step compare forms its candidates and differences in the one-step base. The first step's minimum is
+       subtracted before the second step's clip, and both minima are found beside the loop (Decoding algorithm,
+       section Two steps a clock).
+     - ``metric_random_steps2`` (this case at both positions of a clock, and steady-state losers clipped at 255 against
+       a survivor above 192, against a one-step reference written in the testbench), ``top_steps_strong_k64`` and
+       ``top_steps_strong_k1000`` with their ``_map`` and Battail forms
+   * - 28
+     - At K = 8,192 and rate 1/2 the outer stream of lane 2 on the large build begins with a single step (step 2,017,
+       because bit 4,034 is the second lane of word 992), so every window boundary of that stream falls inside a
+       clock and a window bank of 16 step pairs overflows. The odd lanes meet the same case at the end crossing.
+     - medium
+     - Windows are counted in steps from the stream's first step, and the window banks and buffers are addressed by
+       step within the window with a write enable per step.
+     - ``map_steps`` (single steps at every offset within a window and terminated streams of every length residue
+       modulo 32), the ``map_*_steps2`` suites, ``top_map_largest_k_1_2`` (max-log-MAP decode at K = 8,192, rate 1/2)
+   * - 29
+     - A frame bank of the large build is 2,049 words of 7 bits, and the deepest dual-port macro has 1,024 words, so
+       each bank needed two 1024x16 or four 512x8 dual-port macros and a flop row.
+     - low
+     - The frame buffers store two symbols per word like the extrinsic arrays, so a bank of the large build is 1,025
+       words of 14 bits in one 1024x16 dual-port macro and a flop row.
+     - ``ram_dual`` (dual-port banks with their flop rows, masked writes on both ports and merged same-word writes),
+       ``rx_store_dual``, ``rx_parity_dual``
