@@ -709,12 +709,6 @@ module rsc_dp_tb;
     void'($value$plusargs("jobs=%d", jobs));
     void'($urandom(seed));
 
-    // Turn the bound checkers off when only the decode cycles are wanted from a failing case
-    if ($test$plusargs("cycles_only")) begin
-      $display("[%0t] checkers off, the run measures decode cycles only", $time);
-      $assertoff;
-    end
-
     // Make the model vectors of this case
     if ($value$plusargs("gen=%s", gen_args)) begin
       string command;
