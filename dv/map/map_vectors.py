@@ -538,6 +538,27 @@ def suite_steps(suite):
                 case.stream(a, b, 1 if places != "middle" else number % 2, 1, alone=alone)
                 case.drain()
 
+    # Streams without gaps that start and end on either step of a clock, as the decoder lanes do.
+    # A stream that starts on the second step pairs its later steps across the clock boundary, and one
+    # whose last step is alone ends on a first-only clock.
+    for mode in ("outer", "inner"):
+        trellis = random_outer(4, rng) if mode == "outer" else random_inner(4, rng)
+        case = suite.case("%s_phases" % mode, mode, "random_%s" % mode, trellis)
+        for start in (0, 1):
+            for end_alone in (0, 1):
+                for windows in (0, 2, 9):
+                    steps = windows * WINDOW + int(rng.integers(2, WINDOW))
+                    if (steps - start) % 2 != end_alone:
+                        steps += 1
+                    alone = {}
+                    if start:
+                        alone[0] = 1
+                    if end_alone:
+                        alone[steps - 1] = 0
+                    a, b = case.inputs(pick(rng, ["codeword", "random"]), steps)
+                    case.stream(a, b, int(rng.integers(0, 2)), 1, alone=alone)
+                    case.drain()
+
     # Terminated streams of every length residue, starting on either step of a clock
     for nu in range(1, 5):
         trellis = random_outer(nu, rng)

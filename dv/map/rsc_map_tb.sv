@@ -87,6 +87,8 @@ module rsc_map_tb
   int arrival_cycle[$];
   int arrival_slot[$];
   int grid_checked = 0;
+  int end_slot;
+  int grid_streams[STEPS][STEPS];
   bit stream_open;
   bit stream_ended;
   int first_cycle;
@@ -231,6 +233,9 @@ module rsc_map_tb
               drain = int'(cycle) - end_cycle;
               drain_min = (drain_min == 0 || drain < drain_min) ? drain : drain_min;
               drain_max = (drain > drain_max) ? drain : drain_max;
+              if (!stream_gap) begin
+                grid_streams[stream_phase][end_slot]++;
+              end
             end
           end
         end
@@ -279,6 +284,7 @@ module rsc_map_tb
           if (siso.in_end[slot]) begin
             stream_ended = 1'b1;
             end_cycle = int'(cycle);
+            end_slot = slot;
           end
         end
       end
@@ -503,6 +509,7 @@ module rsc_map_tb
 
     rst_n = 1'b0;
     drive_stream = '0;
+    grid_streams = '{default: 0};
     siso.mode = MODE_INNER;
     siso.rule = RULE_HAGENAUER;
     siso.scale = '0;
@@ -567,6 +574,16 @@ module rsc_map_tb
     $display(
         "rsc_map_tb: %0d results of streams without gaps checked for %0d clocks in the slot of their step",
         grid_checked, GRID_CLOCKS);
+    // Every start and end slot must have had a stream without gaps on the fixed latency
+    for (int start = 0; start < STEPS; start++) begin
+      for (int last = 0; last < STEPS; last++) begin
+        $display("rsc_map_tb: %0d streams without gaps from slot %0d to slot %0d",
+                 grid_streams[start][last], start, last);
+        if (suite == "steps" && grid_streams[start][last] == 0) begin
+          error($sformatf("no stream without gaps from slot %0d to slot %0d", start, last));
+        end
+      end
+    end
     if (checked == 0) begin
       error("no result checked");
     end
