@@ -388,6 +388,15 @@ the clock after the first step to the clock of that last result.
 A step marked ``first`` starts a new stream and drops any result of an earlier stream that was not yet delivered, and a
 kill from the decoder drops them at once. Either way nothing of the earlier stream leaves the engine afterwards.
 
+At two steps a clock the engine advances once per group of two consecutive steps of the stream and, after the step
+marked ``end``, once per clock. A group advances with its second step, or with its only step when that is the end step
+and the clock's second slot is free, otherwise in the next clock. A window is then 16 advances, so the result of a
+group leaves ``4L / 2 = 64`` advances after the group's own advance plus the same 9 clocks. Every result leaves in the
+slot of its step. A group of a stream that began on the second step of a clock spans two clocks, so its first result
+leaves at once and its second one clock later. In every other stream each result waits one clock. In a stream without
+bubbles each result therefore leaves 74 clocks after its step, and the last result leaves 73 to 75 clocks after the
+step marked ``end``, depending on the slot of that step and on where its group ends.
+
 Floating-point mode
 ~~~~~~~~~~~~~~~~~~~
 
@@ -533,6 +542,12 @@ of the window phase as clock 0, the chain runs in clocks 0 to ``S``, the pass re
 ``S + W`` and writes ``E_i2o`` three clocks after each read, and the half ends in clock ``S + W + 4``, which is clock
 2,061 on the large build and 8,202 on the small build at K = 8,192 and rate 1/2. The specification's throughput
 targets must still absorb these clocks. Feedback codes have no pass and no chain.
+
+With two steps a clock the pass reads ``E_o2i`` at local offsets ``2c`` and ``2c + 1`` in clock ``S + 1 + c``, the
+first on port A and the second on port B, and each lane's walk takes both steps in that clock. The reads then take the
+clocks ``S + 1`` to ``S + ceil(W / 2)``, the last of them with one read when ``W`` is odd. Each write still follows its
+read by three clocks, and the half ends in clock ``S + ceil(W / 2) + 4``. The pass's interleaver generator gives two
+positions per lane and clock, so it reaches ``pi(tW)`` 16 clocks after its load.
 
 From iteration 2 on, the inner half of a general code follows section Inner half. Every window after the first starts
 32 steps early from equal metrics, and the priors from the outer half break the tie between start states.

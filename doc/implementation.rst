@@ -196,6 +196,46 @@ pair word can be written in the same clock, one by each step. ``rsc_ext_mem`` th
 addresses of each bank and merges such a pair into one port A write with both lane masks. The bound checker of the
 wrapper asserts that no two writes to one word and no write and read of one word on the two ports meet in a clock.
 
+Units at two steps a clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``STEPS`` is a parameter of ``rsc_top``, passed to the register file for ``ID.STEPS`` and to every unit between the
+memories and the engines: the LLR store and its read interface, the extrinsic arrays, the inner schedule and correction
+pass, the QPP generators, the outer reader and both gearboxes, and the SOVA and max-log-MAP engines. Each of these
+units holds one port or one set of step signals per step of a clock, the earlier step at index 0, and a clock may carry
+either step alone. The register file takes it only for ``ID``. The receive path ahead of the store, the job engine,
+the AXI manager, the iteration control, the decision memory, the encoder and the output packer do not depend on it.
+
+The add-compare-select of one state is ``rsc_acs`` for one step and ``rsc_acs_radix4`` for two. The metric manager
+keeps a loop register that holds the metrics after the clock's last step before that step's minimum is subtracted. The
+subtraction is deferred to the next clock, where it joins the clip limits of ``rsc_acs_radix4``, so no minimum tree
+sits on the loop. The minima of the next clock are found beside the loop from the smallest edge cost out of every
+state. A clock with one step, or whose second step starts a window, takes one step in the loop. The side results of the
+first step of a pair (its decisions, differences and best state) come from a row of ``rsc_acs`` beside the loop,
+which starts from the stored metrics. ``rsc_metric_radix4_chk`` checks each of these subtractions in ``rsc_metric_tb``.
+
+The hard decision and reliability exchanges apply the updates of a clock in step order, each on the rows that the
+previous one left. The exit column that the first update pushes out is registered beside the rows, so the output
+calculator reads both steps of a full clock in the next clock, the first from that register and the second from the
+last stage of the rows. The tags and priors move beside the exchange by the updates of each clock.
+
+The max-log-MAP recursions take both steps from the stored metrics in the base of two single steps. The metrics
+after the first step, which the LLR stage needs, are formed beside the loop, and their minimum is taken from the first
+step's survivors. The engine splits each window bank, the alpha buffer and the output buffer into one
+``rsc_map_buffer`` per index within a group of two steps, each 16 entries deep, so each index has at most one write per
+clock. A backward pass takes the second step of a group first.
+
+The QPP generator runs one recurrence per step of a clock with a stride of two positions. Step ``k`` starts at
+``pi(x + k)`` with the stride ``2 delta(x + k) + dd``, and the stride grows by ``4 dd`` every clock, so an advance is
+still one add and one compare against ``W`` per step. Only the start values, sums of up to five offsets, need a wider
+reduction at the load.
+
+The outer reader reads two words of a bank row per clock, the next word on port B, and hands each lane up to four
+values, never past the end of the row. The outer gearbox of each lane assembles up to two engine steps a clock from
+those values by the puncture pattern, and each of its flush clocks is worth two flush steps. The output gearbox takes
+up to two results per clock, writes their four extrinsics as whole words of its own ``E_o2i`` bank, port A first, and
+collects up to two decisions per clock into the decision words.
+
 Layout
 ------
 
@@ -381,6 +421,10 @@ Three units have a layout top of reduced size:
   one slot, under the 40,000-cell limit, and 44,955 (12,418 buffers) with all four (``DESIGN_PARAMS="SLOTS 4"``),
   above it, because each slot adds about 4,000 cells of registers, selection and buffers.
 
+Every layout top elaborates ``STEPS`` = 1, as both shipped builds do. The tops of the LLR store, the QPP generator, the
+SOVA engine and its reliability update, and the max-log-MAP engine and recursion have a ``STEPS`` parameter that
+``DESIGN_PARAMS`` can set to 2. No layout at two steps a clock is reported in this section.
+
 The job engine's layout top has 5,575 port bits, which are the selected slot's configuration, the two job ports and one
 port for the CRC column matrix that the decoder and the encoder share. Two tracks apart they would need a 1,270 um die,
 so they are placed one track apart on Metal2 and Metal3, which needs about 640 um. The die is a 900 um square, set by
@@ -392,10 +436,9 @@ Max-log-MAP engine
 ~~~~~~~~~~~~~~~~~~
 
 The max-log-MAP engine's layout top ``rsc_map_engine_pnr`` has the ports of the step interface that the engine uses,
-but the engine is too big for one layout. Its three recursions, LLR stage, four window banks and two buffers come to
-about 78,000 cells in the flow's own synthesis step (``make pnr DESIGN=<top> PNR_STEP=synth``), which adds the buffers
-of its ABC script. The engine is therefore laid out by its sub-units, each from a layout top that passes the module's
-ports out and sets the engine's parameters.
+but the engine is too big for one layout. It is laid out by its sub-units, each from a layout top that passes the
+module's ports out and sets the engine's parameters. The cell counts below are from the flow's own synthesis step
+(``make pnr DESIGN=<top> PNR_STEP=synth``), which adds the buffers of its ABC script, at ``STEPS`` = 1.
 
 .. list-table::
    :header-rows: 1
@@ -408,33 +451,34 @@ ports out and sets the engine's parameters.
    * - ``rsc_map_recursion_pnr``
      - ``rsc_map_recursion``, ``BACKWARD`` = 1
      - 2 (acquisition, backward)
-     - 7,395
+     - 6,885
    * - ``rsc_map_llr_pnr``
      - ``rsc_map_llr``
      - 1
      - 22,084
-   * - ``rsc_map_window_bank_pnr``
-     - ``rsc_map_window_bank``
-     - 4
-     - 4,314
    * - ``rsc_map_buffer_pnr``
-     - ``rsc_map_buffer``, ``WIDTH`` = 131
+     - ``rsc_map_buffer``, ``WIDTH`` = 131 (``map_alpha_t``), ``DEPTH`` = 32
      - 1 (alpha buffer)
-     - 13,717
+     - 12,226
 
-The forward pass runs the same recursion with ``BACKWARD`` = 0 (6,377 cells with ``DESIGN_PARAMS="BACKWARD 0"``). The
+The forward pass runs the same recursion with ``BACKWARD`` = 0 (6,117 cells with ``DESIGN_PARAMS="BACKWARD 0"``). The
 two forms have the same add-compare-select loop and differ in the selects over the trellis memory. The backward
 form reads the successors of a state and looks up its edge labels by the memory, which takes the larger selects, and
-before placement it has 6.846 ns of setup slack against 6.943 ns for the forward form (``make synth BUILD=small``).
-Only the backward form is laid out. The output buffer is the same module as the alpha buffer at a width of 39 bits
-(4,211 cells with ``DESIGN_PARAMS="WIDTH 39"``), with the same paths on fewer bits, so it is not laid out on its own.
-The engine's own control, its bank read select and the wires between its sub-units are in none of these layouts.
+in the last ``make synth BUILD=small`` it had 6.846 ns of setup slack before placement against 6.943 ns for the
+forward form. Only the backward form is laid out.
+
+``rsc_map_buffer`` is a flop array with one write and one read address, and the engine uses it for every store of
+steps. At ``STEPS`` = 1 the four window banks are instances of 40 bits (``map_step_t``, 4,597 cells with
+``DESIGN_PARAMS="WIDTH 40"``) and the output buffer one of 39 bits (``map_result_t``, 4,486 cells with
+``DESIGN_PARAMS="WIDTH 39"``), all 32 entries deep. They have the paths of the alpha buffer on fewer bits, so only the
+alpha buffer is laid out. At ``STEPS`` = 2 each of these stores is split into two instances of 16 entries. The
+engine's own control, its bank read select and the wires between its sub-units are in none of these layouts.
 
 The alpha buffer holds 32 entries of 131 bits in flops, 4,192 bits, so its synthesis needs a memory limit above the
-flow's default of 4,096 bits. In the alpha buffer and the window bank every write data bit goes from its port through
-a write enable select to 32 flops, so both are repaired for hold to a 0.1 ns margin with a buffer limit of 100 %, as
-the other units with flop inputs. The LLR stage's first detailed routing pass at a placement density of 0.6 ended with 21,883
-violations, most of them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
+flow's default of 4,096 bits. Every write data bit of a buffer goes from its port through a write enable select to 32
+flops, so the buffer is repaired for hold to a 0.1 ns margin with a buffer limit of 100 %, as the other units with flop
+inputs. The LLR stage's first detailed routing pass at a placement density of 0.6 ended with 21,883 violations, most of
+them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
 
 Layout results
 ~~~~~~~~~~~~~~

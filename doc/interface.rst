@@ -456,6 +456,10 @@ encoder interleaver   kept bits ``v[8a]`` to ``v[8a + 7]``, bit ``j``      0, an
                       holding ``v[8a + j]``
 ====================  ===================================================  =============================================
 
+In a build with ``ID.STEPS`` = 2 each frame buffer word of the array holds two symbols, each with its own parity bit.
+``a`` still counts symbols, so a frame buffer entry names the failing symbol ``bW + a`` and not the array word that
+holds it. The words of the other memories are those of the table in both builds.
+
 The address does not say which lane of an ``E_o2i`` or ``E_i2o`` word failed. The decision pass of iteration ``i``
 reads buffer ``i mod 2``, and it also reads and checks the other buffer only when it compares the decisions with
 those of the previous iteration (``stop`` has the stability bit and ``i`` is 2 or more).

@@ -21,35 +21,50 @@ on, and has a cycle watchdog that fails the test. Bound checker modules carry th
 assertions and are compiled into every test. Pieces that several unit testbenches share are in ``dv/common``: a clock
 with a watchdog, the AXI manager with its memory model, and the helpers that run a vector script and report the cases.
 
-=================  ==============================================================================================
-Testbench          What it covers
-=================  ==============================================================================================
-``rsc_siso_tb``    one SISO engine against the model's engine: every code size, both numberings, both modes, both
-                   reliability rules, ties, erasures, maximum magnitudes, windows with and without an end, idle
-                   clocks, reset in mid-window, and a new trellis size before every long window
-``rsc_map_tb``     one max-log-MAP engine against the model's max-log-MAP SISO: every code size in both modes,
-                   gearbox bubbles at every rate, every last-window length, kills, resets and new streams during
-                   the drain (section Max-log-MAP engine testbench)
-``rsc_dp_tb``      the decode datapath with its real engines: every extrinsic of every half, every decision, the
-                   iteration count, ``corrected_bits``, the status and the output words, for every rate, both
-                   builds and both inner-code classes, with parity, bus error and abort cases, including an
-                   abort and a parity error in the correction pass of a general code
-``rsc_rx_tb``      ingress, synchronizer and LLR store: acquisition, inversion, stalls, slips on one or both
-                   channels, loss, back-pressure, the buffer swap and the slip recovery trials
-``rsc_ctrl_tb``    job engine and AXI manager with stub units: rings, descriptor checks, aborts, AXI errors on
-                   every transfer kind, the completion-write exception and the recovery bound. In
-                   ``ctrl_crc_derive`` the CRC matrix at every start pulse is compared with the testbench's own
-                   long division, for back-to-back jobs alternating CRC-16, CRC-32, CRC-24 and none, a job after a
-                   DESC_ERR job and after an abort in every clock of the derivation, at memory latencies 0, 1 and
-                   40. Every test checks that no start pulse comes earlier than 10 clocks after the last descriptor
-                   beat, and exactly then for an ENCODE job
-``rsc_enc_tb``     the encoder against the model's frames, with abort, read error and parity cases
-``tb_regfile``     APB access, slot and table commits against the model, interrupts, statistics and reset
-``rsc_tb_top``     ``rsc_top`` through its ports only: APB master, AXI4 memory with latency, back-pressure and error
-                   responses, two soft-symbol sources and a modulator sink, with a scoreboard on every completion
-                   and every decoded word. Every test checks that the first data read of an ENCODE job comes 13
-                   clocks after the last beat of its descriptor
-=================  ==============================================================================================
+======================  ==============================================================================================
+Testbench               What it covers
+======================  ==============================================================================================
+``rsc_siso_tb``         one SISO engine against the model's engine: every code size, both numberings, both modes, both
+                        reliability rules, ties, erasures, maximum magnitudes, windows with and without an end, idle
+                        clocks, reset in mid-window, and a new trellis size before every long window
+``rsc_map_tb``          one max-log-MAP engine against the model's max-log-MAP SISO: every code size in both modes,
+                        gearbox bubbles at every rate, every last-window length, kills, resets and new streams during
+                        the drain (section Max-log-MAP engine testbench)
+``rsc_metric_tb``       one metric manager against a one-step reference written in the testbench: random windows of
+                        every size and mode with random LLR profiles, back to back or ended with a flush, and two
+                        cases where a clipped candidate meets a large survivor, with the known start at every offset
+``rsc_dp_tb``           the decode datapath with its real engines: every extrinsic of every half, every decision, the
+                        iteration count, ``corrected_bits``, the status and the output words, for every rate, both
+                        builds and both inner-code classes, with parity, bus error and abort cases, including an
+                        abort and a parity error in the correction pass of a general code
+``rsc_qpp_tb``          the QPP generator against ``dv/dp/unit_vectors.py``: the bank and offset of every lane and step
+``rsc_inner_sched_tb``  the inner half schedule with an engine stand-in: every lane's step stream against the positions
+                        of the Decoding algorithm, every owned ``E_i2o`` entry written once with its own result, the
+                        flush, ``corrected_bits`` and a parity fault on one read of a half
+``rsc_inner_pass_tb``   the boundary chain and correction pass of a general code: decisions in step order with random
+                        gaps and pairings, every ``E_i2o`` value against the walk from each lane's boundary state, and
+                        a parity fault on one read of the pass
+``rsc_outer_tb``        the outer reader and gearboxes with a delay in place of the engine: every lane's steps and
+                        priors against the puncture pattern, the step counts, the flush, the ``E_o2i`` and decision
+                        writes
+``rsc_rx_tb``           ingress, synchronizer and LLR store: acquisition, inversion, stalls, slips on one or both
+                        channels, loss, back-pressure, the buffer swap and the slip recovery trials
+``rsc_ram_tb``          the RAM wrapper on every macro mapping: masked writes, reads, parity errors from flipped bits
+                        and reset, and at two steps a clock the dual-port mappings with traffic on both ports
+``rsc_ctrl_tb``         job engine and AXI manager with stub units: rings, descriptor checks, aborts, AXI errors on
+                        every transfer kind, the completion-write exception and the recovery bound. In
+                        ``ctrl_crc_derive`` the CRC matrix at every start pulse is compared with the testbench's own
+                        long division, for back-to-back jobs alternating CRC-16, CRC-32, CRC-24 and none, a job after a
+                        DESC_ERR job and after an abort in every clock of the derivation, at memory latencies 0, 1 and
+                        40. Every test checks that no start pulse comes earlier than 10 clocks after the last descriptor
+                        beat, and exactly then for an ENCODE job
+``rsc_enc_tb``          the encoder against the model's frames, with abort, read error and parity cases
+``tb_regfile``          APB access, slot and table commits against the model, interrupts, statistics and reset
+``rsc_tb_top``          ``rsc_top`` through its ports only: APB master, AXI4 memory with latency, back-pressure and error
+                        responses, two soft-symbol sources and a modulator sink, with a scoreboard on every completion
+                        and every decoded word. Every test checks that the first data read of an ENCODE job comes 13
+                        clocks after the last beat of its descriptor
+======================  ==============================================================================================
 
 Tests are listed per unit in ``dv/tests/*.list``, and you run them with
 ``make test BUILD=large|small [TEST=name] [SEED=n]``.
@@ -118,11 +133,20 @@ Test             Stimulus
 ``map_kill``     kills in mid-stream, during the drain and while idle, a new first step during the drain at
                  any depth of it and in mid-stream without an end, and flush clocks during the drain
 ``map_reset``    a reset in mid-stream and during the drain, each followed by a stream that must decode
+``map_steps``    at two steps a clock only: one single step at every offset of a window in either slot, clocks
+                 that carry only their second step, and every last-window length
 ===============  ===========================================================================================
 
-Every test runs on both builds, and the build and ``SEED`` seed the draw. The engine has no build parameter, so the
-two builds give two draws of the same suite. Every run starts from the random initial state of section Random initial
-state and resets the engine once before its first stream.
+Every test up to ``map_reset`` runs on both builds, and the build and ``SEED`` seed the draw. The engine takes only
+``STEPS`` from the build, so the two builds give two draws of the same suite. Every run starts from the random initial
+state of section Random initial state and resets the engine once before its first stream.
+
+Each of these suites also runs at ``STEPS`` = 2 on the large build as ``map_<suite>_steps2``, and ``map_steps`` runs
+only there. The testbench then packs the steps of a stream into clocks of two and makes 30 % of them single steps in
+either slot (``+single=`` sets the share, ``map_steps`` places its own). A result leaves 64 ticks plus 9 clocks after
+the tick of its group of two steps, one clock later unless it is the first result of a group in a stream that began on
+a second step, and always in the slot of its step. In a stream without gaps every result therefore leaves 74 clocks
+after its step. The log gives the range of clocks from the step marked ``end`` to the last result.
 
 The vector script refuses a suite that misses its purpose: a ties case without a zero LLR, a maximum-magnitude group
 whose stored metrics stay below 240, or a search that finds no stream where the flags or the acquisition's end rule
@@ -327,7 +351,7 @@ Interface statements
 The tests below check statements of the Interface specification at the ports that no other top-level test reaches.
 They are in ``dv/tb/rsc_tb_iface_tests.svh``, and the model cases among them in ``dv/tb/rsc_tb_vectors.py``.
 
-==========================  ====================================================================================
+==========================  ===========================================================================================
 Test                        What it checks
 ==========================  ===========================================================================================
 ``top_largest_k_<rate>``    A model case at the largest ``K`` of the legal block sizes table for the build, at rate
@@ -355,7 +379,7 @@ Test                        What it checks
                             in its own frame, and ``STAT_DESKEWS`` must read 3, with no slip, inversion or loss
                             counted and every frame decoded with offset 0
 ==========================  ===========================================================================================
-=======
+
 Max-log-MAP tests
 -----------------
 
@@ -413,6 +437,122 @@ Test                                  What it checks
 ``top_throughput_<build>_map_gen``    The same runs with the general inner code
 ====================================  ================================================================================
 
+Two steps a clock
+-----------------
+
+Every unit between the memories and the engines has a build parameter ``STEPS``, the trellis steps that each engine
+takes per clock, and is written for ``STEPS`` = 1 and 2. Both shipped builds still elaborate ``STEPS`` = 1
+(``BUILD_STEPS`` in ``scripts/run_tests.py``), so ``make test`` runs every test of ``rsc_tb_top``, and every unit test
+without a setting of its own, at one step a clock. The two-step logic of the large build is therefore checked only by
+the unit and datapath tests below.
+
+A test runs at two steps a clock when its registry line carries ``-GSTEPS=2``. The runner takes every field that begins
+with ``-G`` as a compile parameter of that test and passes it to Verilator after the build's own ``-GSTEPS``, so the
+test's value wins. Such a test is compiled apart from the other tests of its testbench. Every two-step test is
+registered for the large build only, and its name ends in ``_steps2``, or in ``_dual`` for the RAM and receive tests.
+``map_steps`` is the one exception. The expected values are the model's one-step results, because the two-step
+engines must match them value for value.
+
+==============================  ======================================================================================
+Test                            What it checks
+==============================  ======================================================================================
+``siso_<suite>_steps2``         ``siso_smoke``, ``siso_codes``, ``siso_corner`` and ``siso_size_change`` with two steps
+                                a clock, every output against the model's engine
+``metric_random``,              the metric manager against the testbench's one-step reference, with 400 random windows
+``metric_random_steps2``        and the two clipped-candidate cases at every offset. The first runs at one step a clock
+                                on both builds, the second packs the steps into clocks of one or two at random places
+``map_<suite>_steps2``,         the suites of section Max-log-MAP engine testbench with the steps packed two to a
+``map_steps``                   clock, and the single steps of ``map_steps``
+``ram_dual``                    the dual-port 1024x16 mapping and macro model with traffic on both ports, the
+                                extrinsic array's merge of two writes to one word, and parity errors on both ports
+``rx_store_dual``,              ``rx_clean``, ``rx_parity`` and ``rx_backpressure`` with two symbols per frame buffer
+``rx_parity_dual``,             word. Every frame is read through both ports, in clocks with both ports in either
+``rx_backpressure_dual``        order, with one port alone and idle, and ``rx_parity_dual`` flips the parity bit of one
+                                symbol in two words
+``qpp_gen_steps2``              24 cases of the QPP generator with two positions per lane and clock
+``inner_sched``,                the inner half schedule at one and at two steps a clock: permutation polynomials with
+``inner_sched_steps2``          odd and even W and W below the warm-up, each lane's stream, the pair words written from
+                                both ports, and a parity fault on one read
+``inner_pass``,                 the boundary chain and correction pass at one and at two steps a clock, with the
+``inner_pass_steps2``           decisions in random gaps and pairings, and a parity fault on one read
+``outer_<case>``,               the outer reader and both gearboxes at K = 12, 64, 68, 92, 8,188 and 8,192 and rates
+``outer_<case>_steps2``         1/2, 2/3 and 4/5, four kept bits per lane and clock at ``STEPS`` = 2
+``dp_<case>_steps2``            the datapath cases of the same name at two steps a clock, both algorithms: K = 64, 68,
+                                92, 1,020, 8,188 and 8,192 at every rate, the general inner codes, stop on stable
+                                decisions, an abort, and parity errors in ``E_i2o`` (both values of a pair, and a word
+                                read only on port B) and in lane 1 of ``E_o2i``
+==============================  ======================================================================================
+
+Not every datapath case with an odd ``W`` passes at two steps a clock yet. ``dp_gen4_k64_r12_steps2`` (W = 17), for
+example, fails at ``SEED=1`` with ``E_i2o`` entries of the second iteration never written.
+
+The top-level tests in ``dv/tb/rsc_tb_steps_tests.svh`` and the model cases that they name are written for the large
+build at two steps a clock. They run today on the shipped large build, so at one step a clock.
+
+================================  ====================================================================================
+Test                              What it checks
+================================  ====================================================================================
+``top_steps_k<K>``,               model cases at rate 1/2 for every K from 64 to 120 in steps of 8, where W = N / 8 is
+``top_steps_k<K>_map``            odd and below 32, so a lane starts or ends on either step of a clock, in SOVA and
+                                  max-log-MAP, with ``top_steps_k64_battail`` for the Battail rule
+``top_steps_k65_2_3``,            the same at rates 2/3, 3/4 (systematic (1, 5/7) outer code) and 4/5, each with a
+``top_steps_k74_3_4``,            ``_map`` variant
+``top_steps_k66_4_5``
+``top_steps_k72_gen``,            K = 72 with the general inner code (1 + D^2)/(1 + D + D^2), so the correction pass
+``top_steps_k72_gen_map``         runs over an odd W
+``top_steps_rate_<rate>``,        K of about 1,900 at every rate, four exact iterations without a stop, each with an
+``top_steps_rate_<rate>_map``     odd W
+``top_steps_strong_k64``,         strong symbols over exact iterations, so that metrics and differences reach their
+``top_steps_strong_k1000``        clip, in SOVA, max-log-MAP and (K = 64) Battail
+``top_largest_k_1_2``,            K = 8,192 at rate 1/2 with CRC-32, and in max-log-MAP the largest K of every rate
+``top_map_largest_k_<rate>``
+``top_steps_recovery``,           aborts in both halves, a bus error in the decision pass and parity errors in the
+``top_steps_recovery_map``        frame buffer, ``E_o2i`` and ``E_i2o``, each inside a half and within the recovery
+                                  bound, followed by a clean decode, and the ``STAT_PARITY``, ``STAT_BUS_ERR`` and
+                                  ``STAT_ABORTED`` counts
+``top_steps_throughput``,         decode cycles of K = 8,192 jobs at rate 1/2 and memory latency 40, SOVA and
+``top_steps_throughput_map``,     max-log-MAP, accumulator and general inner code. Two jobs of 8 iterations must each
+``top_steps_throughput_gen``,     take fewer than the 16,456 clocks of a frame, and one job of 16 iterations is
+``top_steps_throughput_map_gen``  measured
+================================  ====================================================================================
+
+The four ``top_steps_throughput`` tests are listed in ``dv/tests/known_failures.list``, because the large build still
+takes one step a clock and cannot meet the frame time.
+
+Checks at two steps a clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkers below are bound or instantiated as before, and their two-step assertions elaborate only at
+``STEPS`` = 2. None of the tests of ``rsc_tb_top`` elaborates them at present.
+
+==============================  ======================================================================================
+Checker                         Two-step checks
+==============================  ======================================================================================
+``rsc_ram_chk``                 every port's request, address, mask and parity checks, and on a dual-port RAM that the
+                                two ports never both write one word and never read and write one word in the same
+                                clock, because the macros have no conflict handling
+``rsc_llr_store_chk``           per read port, that the offset stays inside the frame written and that data leaves two
+                                clocks after the request, and that every symbol read on either port was written by the
+                                frame
+``rsc_metric_radix4_chk``       in ``rsc_metric_tb`` only: the kept minimum against the stored metrics, the loop's and
+                                the deferred subtraction against state 0, and at two steps the first step's
+                                subtraction, no path below the subtracted minima and every path difference kept
+``rsc_map_engine_chk``          per slot, no LLR of -32 and no step taken without its valid, so a single step may sit
+                                in either slot. The stream is followed the earlier step of a clock first, results must
+                                leave in step order and in the slot of their step, and the flags of each backward step
+                                are checked by its place in the group
+``rsc_map_recursion_fchk``      ``a_single_steps``: after every clock of a recursion each active metric equals the
+                                result of taking the clock's steps one at a time
+``rsc_decoder_chk``             cover points for two writes to one word of a bank in one clock, which ``rsc_ext_mem``
+                                merges: ``c_i2o_merged_write`` for ``E_i2o`` in an inner half and
+                                ``c_ord_merged_write`` for the inner-order ``E_o2i`` writes of the first inner half of
+                                a general code. ``a_outer_words_differ`` asserts that the two outer results of a lane
+                                never fill one word
+``rsc_qpp_gen_fchk``            ``a_offsets_apart``: the two steps of a clock never share an offset
+==============================  ======================================================================================
+
+The merged-write cover points sit in a checker and not under ``dv/cover``, so ``make coverage`` does not count them.
+
 Fault injection
 ---------------
 
@@ -423,7 +563,8 @@ by hierarchical reference. It is never a port or a register of the product.
 =====================  ===================================================================  ==========================
 Memory                 Instance under ``rsc_top``                                           Word
 =====================  ===================================================================  ==========================
-frame buffers          ``u_llr_store.g_buf[x].g_bank[t].u_ram``                             one 6-bit LLR
+frame buffers          ``u_llr_store.g_buf[x].g_bank[t].u_ram``                             one 6-bit LLR, two at
+                                                                                            ``STEPS`` = 2
 ``E_o2i``              ``u_decoder.u_e_o2i.g_bank[t].u_ram``                                two LLRs, offsets 2w and
                                                                                             2w + 1, one parity bit each
 ``E_i2o``              ``u_decoder.u_e_i2o.g_bank[t].u_ram``                                as ``E_o2i``
@@ -559,17 +700,21 @@ Test                        What it does
 Formal proofs
 -------------
 
-``make formal`` proves four properties with SymbiYosys at small sizes, and the Formal verification guide gives their
-harnesses, sizes and limits. Every proof uses ``abc pdr`` and holds without a depth bound. Each property is also written
-as concurrent SVA in a checker that ``dv/chk.f`` binds into every simulation of its unit.
+``make formal`` proves the properties below with SymbiYosys at small sizes, and the Formal verification guide gives
+their harnesses, sizes and limits. Every proof uses ``abc pdr`` and holds without a depth bound. Each property is also
+written as concurrent SVA in a checker that ``dv/chk.f`` binds into every simulation of its unit. The QPP proofs run at
+one and two steps a clock. The max-log-MAP proof runs at one step a clock, where it also proves that the recursion
+equals the checker's own one-step recursion, and the two-step form of that check runs only in simulation.
 
 ==================================  ========================  =====================================================
 Property                            Unit                      Sizes
 ==================================  ========================  =====================================================
-bank conflict-freedom               ``rsc_qpp_gen``           S of 2, 4 and 8, N from 16 to 56
+bank conflict-freedom               ``rsc_qpp_gen``           S of 2, 4 and 8, N from 16 to 56, one and two steps
+                                                              a clock
 normalization safety                ``rsc_metric_manager``    B = 8, trellises of 2 and 4 states
-normalization safety                ``rsc_map_recursion``     B = 8, trellises of 2 and 4 states, backward from equal,
-                                                              state-0 and handed-over metrics, forward
+normalization safety and single      ``rsc_map_recursion``     B = 8, trellises of 2 and 4 states, backward from equal,
+steps                                                         state-0 and handed-over metrics, forward, one step a
+                                                              clock
 completion progress and order       ``rsc_job_engine``        rings of 2 and 4 entries, memory answering within 2
                                                               cycles
 ==================================  ========================  =====================================================
