@@ -483,8 +483,8 @@ Test                            What it checks
                                 read only on port B) and in lane 1 of ``E_o2i``
 ==============================  ======================================================================================
 
-Not every datapath case with an odd ``W`` passes at two steps a clock yet. ``dp_gen4_k64_r12_steps2`` (W = 17), for
-example, fails at ``SEED=1`` with ``E_i2o`` entries of the second iteration never written.
+Not every datapath case with an odd ``W`` passes at two steps a clock yet. ``dp_k64_r12_steps2`` and
+``dp_gen4_k64_r12_steps2`` (W = 17), for example, fail at ``SEED=1`` with ``E_i2o`` entries that are never written.
 
 The top-level tests in ``dv/tb/rsc_tb_steps_tests.svh`` and the model cases that they name are written for the large
 build at two steps a clock. They run today on the shipped large build, so at one step a clock.
@@ -522,8 +522,8 @@ takes one step a clock and cannot meet the frame time.
 Checks at two steps a clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The checkers below are bound or instantiated as before, and their two-step assertions elaborate only at
-``STEPS`` = 2. None of the tests of ``rsc_tb_top`` elaborates them at present.
+The checkers below hold the assertions that matter at two steps a clock. Those that need a second port or a second
+step elaborate only at ``STEPS`` = 2, so no test of ``rsc_tb_top`` runs them at present.
 
 ==============================  ======================================================================================
 Checker                         Two-step checks
@@ -542,7 +542,8 @@ Checker                         Two-step checks
                                 leave in step order and in the slot of their step, and the flags of each backward step
                                 are checked by its place in the group
 ``rsc_map_recursion_fchk``      ``a_single_steps``: after every clock of a recursion each active metric equals the
-                                result of taking the clock's steps one at a time
+                                result of taking the clock's steps one at a time, which at two steps compares the
+                                radix-4 loop with two single steps
 ``rsc_decoder_chk``             cover points for two writes to one word of a bank in one clock, which ``rsc_ext_mem``
                                 merges: ``c_i2o_merged_write`` for ``E_i2o`` in an inner half and
                                 ``c_ord_merged_write`` for the inner-order ``E_o2i`` writes of the first inner half of
