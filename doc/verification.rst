@@ -479,8 +479,8 @@ Test                            What it checks
 ``outer_<case>_steps2``         1/2, 2/3 and 4/5, four kept bits per lane and clock at ``STEPS`` = 2
 ``dp_<case>_steps2``            the datapath cases of the same name at two steps a clock, both algorithms: K = 64, 68,
                                 92, 1,020, 8,188 and 8,192 at every rate, the general inner codes, stop on stable
-                                decisions, an abort, and parity errors in ``E_i2o`` (both values of a pair, and a word
-                                read only on port B) and in lane 1 of ``E_o2i``
+                                decisions, an abort, and parity errors in ``E_i2o`` (one of them in a word that only
+                                port B reads) and in lane 1 of ``E_o2i``
 ==============================  ======================================================================================
 
 Not every datapath case with an odd ``W`` passes at two steps a clock yet. ``dp_k64_r12_steps2`` and
