@@ -484,7 +484,8 @@ Test                            What it checks
 ==============================  ======================================================================================
 
 Not every datapath case with an odd ``W`` passes at two steps a clock yet. ``dp_k64_r12_steps2`` and
-``dp_gen4_k64_r12_steps2`` (W = 17), for example, fail at ``SEED=1`` with ``E_i2o`` entries that are never written.
+``dp_gen4_k64_r12_steps2`` (W = 17), for example, fail at ``SEED=1`` with ``E_i2o`` entries that are never written,
+while ``dp_k68_r12_even_steps2`` (W = 18) passes.
 
 The top-level tests in ``dv/tb/rsc_tb_steps_tests.svh`` and the model cases that they name are written for the large
 build at two steps a clock. They run today on the shipped large build, so at one step a clock.
