@@ -161,6 +161,7 @@ GRT_LAYER_ADJUSTMENT_rsc_rtu_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
 # The alpha buffer holds 32 entries of 131 bits in flops, 4,192 bits, above the flow's default
 # limit of 4,096 bits for a memory built from flops.
 SYNTH_MEMORY_MAX_BITS_rsc_map_buffer_pnr = 4192
+SYNTH_MEMORY_MAX_BITS_rsc_map_engine_pnr = 4192
 # Every write data bit of a buffer goes from its port through a write enable select to 32 flops,
 # so it is repaired like the units with flop inputs. The window banks are the same module.
 HOLD_SLACK_MARGIN_rsc_map_buffer_pnr = 0.1
