@@ -10,10 +10,21 @@ module rsc_siso_engine
     rsc_siso_if.engine siso
 );
 
+  localparam int unsigned POSITION_W = (STEPS > 1) ? $clog2(STEPS) : 1;
+  localparam int unsigned STAMP_W = 5;
+
+  // Clocks from a step's input to its exit read when the result is on time at two steps a clock.
+  // A step that opens a full clock is read one clock sooner, because the step 31 later then closes
+  // a full clock, so the output calculator holds that read for a clock. The stamp wraps, so a read
+  // 32 clocks later than that is held as well, which costs a clock but keeps the order.
+  localparam int unsigned READ_CLOCKS = 20;
+
   typedef struct packed {
     logic [SISO_TAG_W-1:0] tag;
     llr_t prior_a;
     llr_t prior_b;
+    logic [POSITION_W-1:0] position;
+    logic [STAMP_W-1:0] stamp;
   } step_info_t;
 
   // Run only on steps and flush clocks, so the stream end and a kill need no action
@@ -66,12 +77,25 @@ module rsc_siso_engine
     end
   end
 
+  // Stamp every step with its input clock
+  logic [STAMP_W-1:0] clock_stamp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clock_stamp <= '0;
+    end else begin
+      clock_stamp <= clock_stamp + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < STEPS; s++) begin
       step_info[s] <= '{
           tag: siso.in_tag[s],
           prior_a: siso.in_llr_a[s],
-          prior_b: siso.in_llr_b[s]
+          prior_b: siso.in_llr_b[s],
+          position: POSITION_W'(s),
+          stamp: clock_stamp
       };
     end
   end
@@ -244,13 +268,19 @@ module rsc_siso_engine
 
   // Deliver the exit stage of every step
   logic [STEPS-1:0] deliver;
+  logic [STEPS-1:0] read_early;
+  logic [STEPS-1:0][POSITION_W-1:0] read_position;
   logic [STEPS-1:0][SISO_TAG_W-1:0] read_tag;
   llr_t [STEPS-1:0] read_prior_a;
   llr_t [STEPS-1:0] read_prior_b;
 
   always_comb begin
     for (int s = 0; s < STEPS; s++) begin
+      logic [STAMP_W-1:0] age;
+      age = clock_stamp - exit_info[s].stamp;
       deliver[s] = read_valid[s] && exit_held[s];
+      read_early[s] = STEPS > 1 && age == STAMP_W'(READ_CLOCKS - 1);
+      read_position[s] = exit_info[s].position;
       read_tag[s] = exit_info[s].tag;
       read_prior_a[s] = exit_info[s].prior_a;
       read_prior_b[s] = exit_info[s].prior_b;
@@ -260,26 +290,28 @@ module rsc_siso_engine
   rsc_output_calc #(
       .STEPS(STEPS)
   ) u_output_calc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .mode        (mode),
-      .scale       (scale),
-      .read_valid  (deliver),
-      .read_state  (read_state),
-      .exit_hm     (exit_hm),
-      .exit_hc1    (exit_hc1),
-      .exit_hc0    (exit_hc0),
-      .exit_r0     (exit_r0),
-      .exit_r1     (exit_r1),
-      .read_tag    (read_tag),
-      .read_prior_a(read_prior_a),
-      .read_prior_b(read_prior_b),
-      .out_valid   (siso.out_valid),
-      .out_tag     (siso.out_tag),
-      .out_hard_m  (siso.out_hard_m),
-      .out_hard_c  (siso.out_hard_c),
-      .out_ext_a   (siso.out_ext_a),
-      .out_ext_b   (siso.out_ext_b)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mode         (mode),
+      .scale        (scale),
+      .read_valid   (deliver),
+      .read_early   (read_early),
+      .read_position(read_position),
+      .read_state   (read_state),
+      .exit_hm      (exit_hm),
+      .exit_hc1     (exit_hc1),
+      .exit_hc0     (exit_hc0),
+      .exit_r0      (exit_r0),
+      .exit_r1      (exit_r1),
+      .read_tag     (read_tag),
+      .read_prior_a (read_prior_a),
+      .read_prior_b (read_prior_b),
+      .out_valid    (siso.out_valid),
+      .out_tag      (siso.out_tag),
+      .out_hard_m   (siso.out_hard_m),
+      .out_hard_c   (siso.out_hard_c),
+      .out_ext_a    (siso.out_ext_a),
+      .out_ext_b    (siso.out_ext_b)
   );
 
 endmodule

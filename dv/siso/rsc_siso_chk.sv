@@ -26,6 +26,7 @@ module rsc_siso_chk
 );
 
   localparam int unsigned LATENCY = 6;
+  localparam int unsigned RESULT_CLOCKS = 22;
   localparam int unsigned XCHG_LATENCY = 3;
   localparam int unsigned COUNT_W = $clog2(TB_DEPTH) + 1;
   localparam int unsigned STAGE_W = $clog2(TB_DEPTH) + 1;
@@ -144,15 +145,26 @@ module rsc_siso_chk
   tag_t [TB_DEPTH-1:0] history_next;
   logic [STEPS-1:0] expect_valid;
   tag_t [STEPS-1:0] expect_tag;
+  int unsigned clock_count;
+  int unsigned entry_clock[TB_DEPTH];
+  int unsigned entry_slot[TB_DEPTH];
+  int unsigned entry_clock_next[TB_DEPTH];
+  int unsigned entry_slot_next[TB_DEPTH];
+  int unsigned expect_clock[STEPS];
+  int unsigned expect_slot[STEPS];
   logic [LATENCY-1:0][STEPS-1:0] expect_line;
   tag_t [LATENCY-1:0][STEPS-1:0] expect_tag_line;
 
   always_comb begin
-    steps_next   = window_steps;
-    stage_next   = flush_stage;
+    steps_next = window_steps;
+    stage_next = flush_stage;
     history_next = history;
+    entry_clock_next = entry_clock;
+    entry_slot_next = entry_slot;
     expect_valid = '0;
-    expect_tag   = '0;
+    expect_tag = '0;
+    expect_clock = '{default: 0};
+    expect_slot = '{default: 0};
     for (int s = 0; s < STEPS; s++) begin
       if (in_valid[s]) begin
         if (in_first[s]) begin
@@ -162,11 +174,21 @@ module rsc_siso_chk
         end
         expect_valid[s] = steps_next == COUNT_W'(TB_DEPTH);
         expect_tag[s] = history_next[TB_DEPTH-2];
+        expect_clock[s] = entry_clock_next[TB_DEPTH-2];
+        expect_slot[s] = entry_slot_next[TB_DEPTH-2];
         stage_next = in_last[s] ? STAGE_W'(TB_DEPTH - 1) : '0;
         history_next = {history_next[TB_DEPTH-2:0], in_tag[s]};
+        for (int k = TB_DEPTH - 1; k > 0; k--) begin
+          entry_clock_next[k] = entry_clock_next[k-1];
+          entry_slot_next[k]  = entry_slot_next[k-1];
+        end
+        entry_clock_next[0] = clock_count;
+        entry_slot_next[0]  = s;
       end else if (in_flush && stage_next != '0) begin
         expect_valid[s] = 32'(steps_next) >= 32'(stage_next);
         expect_tag[s] = history_next[stage_next-STAGE_W'(1)];
+        expect_clock[s] = entry_clock_next[stage_next-STAGE_W'(1)];
+        expect_slot[s] = entry_slot_next[stage_next-STAGE_W'(1)];
         stage_next = stage_next - STAGE_W'(1);
       end
     end
@@ -187,27 +209,76 @@ module rsc_siso_chk
   always_ff @(posedge clk) begin
     expect_tag_line <= {expect_tag_line[LATENCY-2:0], expect_tag};
     history <= history_next;
+    entry_clock <= entry_clock_next;
+    entry_slot <= entry_slot_next;
   end
 
-  a_delivery :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == expect_line[LATENCY-1])
-  else $error("out_valid %b where %b was expected", out_valid, expect_line[LATENCY-1]);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clock_count <= 0;
+    end else begin
+      clock_count <= clock_count + 1;
+    end
+  end
 
-  for (genvar s = 0; s < STEPS; s++) begin : g_result
+  if (STEPS == 1) begin : g_read_order
+    a_delivery :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid == expect_line[LATENCY-1])
+    else $error("out_valid %b where %b was expected", out_valid, expect_line[LATENCY-1]);
+
     a_delivery_tag :
     assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[s] |-> out_tag[s] == expect_tag_line[LATENCY-1][s])
-    else
-      $error(
-          "out_tag %0h of result %0d where %0h was expected",
-          out_tag[s],
-          s,
-          expect_tag_line[LATENCY-1][s]
-      );
+      out_valid[0] |-> out_tag[0] == expect_tag_line[LATENCY-1][0])
+    else $error("out_tag %0h where %0h was expected", out_tag[0], expect_tag_line[LATENCY-1][0]);
 
     a_no_idle_output :
-    assert property (@(posedge clk) disable iff (!rst_n) out_valid[s] |-> slot_flight[LATENCY-1][s])
-    else $error("result %0d without its step or a flush clock", s);
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid[0] |-> slot_flight[LATENCY-1][0])
+    else $error("result without its step or a flush clock");
+  end else begin : g_step_order
+    typedef struct {
+      tag_t tag;
+      int unsigned ready;
+      int unsigned due;
+      int unsigned slot;
+    } delivery_t;
+
+    delivery_t pending[$];
+
+    // Queue every read in step order. A result whose read leaves in time must come exactly
+    // RESULT_CLOCKS after its step in that step's slot, and a later one next in order.
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        pending.delete();
+      end else begin
+        for (int s = 0; s < STEPS; s++) begin
+          if (out_valid[s]) begin
+            if (pending.size() == 0) begin
+              $error("result %0d with tag %0h and no read", s, out_tag[s]);
+            end else begin
+              delivery_t want;
+              want = pending.pop_front();
+              if (out_tag[s] != want.tag) begin
+                $error("out_tag %0h of result %0d where %0h was expected", out_tag[s], s, want.tag);
+              end
+              if (want.ready <= want.due && (clock_count != want.due || s != want.slot)) begin
+                $error("tag %0h in result %0d at clock %0d where result %0d at clock %0d was due",
+                       out_tag[s], s, clock_count, want.slot, want.due);
+              end
+              if (clock_count < want.ready || clock_count < want.due) begin
+                $error("tag %0h at clock %0d before its read or due clock", out_tag[s],
+                       clock_count);
+              end
+            end
+          end
+        end
+        for (int s = 0; s < STEPS; s++) begin
+          if (expect_valid[s]) begin
+            pending.push_back('{tag: expect_tag[s], ready: clock_count + LATENCY,
+                              due: expect_clock[s] + RESULT_CLOCKS, slot: expect_slot[s]});
+          end
+        end
+      end
+    end
   end
 
 endmodule

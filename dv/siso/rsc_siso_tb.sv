@@ -16,6 +16,7 @@ module rsc_siso_tb
   localparam int unsigned SMOKE_STEPS_MAX = 90;
   localparam int unsigned SMOKE_FLUSH_MAX = 40;
   localparam int DEPTH = TB_DEPTH;
+  localparam int RESULT_CLOCKS = 22;
   localparam byte LINE_FEED = 8'h0a;
   localparam byte CARRIAGE_RETURN = 8'h0d;
 
@@ -80,6 +81,10 @@ module rsc_siso_tb
   int nu_max = NU_MAX;
   bit do_reset = 1'b0;
   bit smoke = 1'b0;
+  bit check_latency = 1'b0;
+  int entry_clock[int];
+  int entry_slot[int];
+  int latency_errors = 0;
   line_t lines[$];
   result_t expected[$];
   int received = 0;
@@ -94,6 +99,32 @@ module rsc_siso_tb
   int second_only_middles = 0;
   int second_only_last_ends = 0;
   int second_only_open_ends = 0;
+
+  // Check that every result leaves a fixed number of clocks after its step, in its step's slot
+  always @(posedge clk) begin
+    for (int s = 0; s < STEPS; s++) begin
+      if (rst_n && check_latency && siso.out_valid[s]) begin
+        int step;
+        step = int'(siso.out_tag[s]);
+        if (!entry_clock.exists(step)) begin
+          latency_errors++;
+          $display("latency: result %0d for step %0d that never entered", s, step);
+        end else if (clocks - entry_clock[step] != RESULT_CLOCKS || s != entry_slot[step]) begin
+          latency_errors++;
+          if (latency_errors <= MAX_REPORTS) begin
+            $display("latency: step %0d of slot %0d left after %0d clocks in result %0d", step,
+                     entry_slot[step], clocks - entry_clock[step], s);
+          end
+        end
+      end
+    end
+    for (int s = 0; s < STEPS; s++) begin
+      if (rst_n && siso.in_valid[s]) begin
+        entry_clock[int'(siso.in_tag[s])] = clocks;
+        entry_slot[int'(siso.in_tag[s])]  = s;
+      end
+    end
+  end
 
   // Compare every delivered step in order, result 0 of a clock before result 1
   always @(posedge clk) begin
@@ -192,11 +223,26 @@ module rsc_siso_tb
     return (draw < 60) ? 0 : (draw < 80) ? 1 : 2;
   endfunction
 
+  // Steps that follow a line in its window, counted up to a limit
+  function automatic int steps_after(int index, int stop, int limit);
+    int count;
+    count = 0;
+    while (count < limit && index + count + 1 < stop && lines[index+count+1].valid &&
+           !lines[index+count+1].first) begin
+      count++;
+    end
+    return count;
+  endfunction
+
   // Drive lines from up to stop in clocks of up to STEPS steps. A flush clock takes STEPS flush
-  // lines.
+  // lines. For the latency check a single step inside a window comes at least DEPTH steps after
+  // the window start or the previous single step and DEPTH steps before the window end, as in
+  // the decode schedule.
   task automatic drive_lines(int from, int stop);
     int index;
+    int single_at;
     index = from;
+    single_at = from;
     while (index < stop) begin
       line_t slot[STEPS];
       line_t line;
@@ -214,6 +260,15 @@ module rsc_siso_tb
       if (STEPS > 1 && line.valid) begin
         can_pair = index + 1 < stop && lines[index+1].valid && !lines[index+1].first;
         kind = pick_kind(can_pair, line.first);
+        if (line.first) begin
+          single_at = index;
+        end else if (check_latency && kind != 0 && can_pair) begin
+          if (index - single_at < DEPTH || steps_after(index, stop, DEPTH) < DEPTH) begin
+            kind = 0;
+          end else begin
+            single_at = index;
+          end
+        end
       end
       if (kind == 2) begin
         slot[STEPS-1] = line;
@@ -640,6 +695,7 @@ module rsc_siso_tb
     void'($value$plusargs("suite=%s", suite));
     do_reset = $test$plusargs("reset");
     smoke = $test$plusargs("smoke");
+    check_latency = STEPS > 1 && $test$plusargs("latency");
     if (!$value$plusargs("out=%s", out_dir)) begin
       out_dir = ".";
     end
@@ -653,6 +709,11 @@ module rsc_siso_tb
       run_vectors();
     end
     check_kinds();
+    if (check_latency) begin
+      $display("latency: %0d results off %0d clocks or off their step's slot", latency_errors,
+               RESULT_CLOCKS);
+      errors += latency_errors;
+    end
 
     if (errors == 0 && mismatches == 0) begin
       $display("PASS: rsc_siso_tb");
