@@ -243,12 +243,17 @@ module rsc_siso_chk
     } delivery_t;
 
     delivery_t pending[$];
+    int unsigned previous_clock;
+    int unsigned previous_slot;
 
-    // Queue every read in step order. A result whose read leaves in time must come exactly
-    // RESULT_CLOCKS after its step in that step's slot, and a later one next in order.
+    // Queue every read in step order. A result must come exactly RESULT_CLOCKS after its step in
+    // that step's slot when its read and the result before it leave room for that, and otherwise
+    // next in order.
     always @(posedge clk) begin
       if (!rst_n) begin
         pending.delete();
+        previous_clock = 0;
+        previous_slot  = 0;
       end else begin
         for (int s = 0; s < STEPS; s++) begin
           if (out_valid[s]) begin
@@ -256,11 +261,14 @@ module rsc_siso_chk
               $error("result %0d with tag %0h and no read", s, out_tag[s]);
             end else begin
               delivery_t want;
+              logic in_time;
               want = pending.pop_front();
               if (out_tag[s] != want.tag) begin
                 $error("out_tag %0h of result %0d where %0h was expected", out_tag[s], s, want.tag);
               end
-              if (want.ready <= want.due && (clock_count != want.due || s != want.slot)) begin
+              in_time = want.ready <= want.due && (previous_clock < want.due ||
+                  (previous_clock == want.due && previous_slot < want.slot));
+              if (in_time && (clock_count != want.due || s != want.slot)) begin
                 $error("tag %0h in result %0d at clock %0d where result %0d at clock %0d was due",
                        out_tag[s], s, clock_count, want.slot, want.due);
               end
@@ -268,6 +276,8 @@ module rsc_siso_chk
                 $error("tag %0h at clock %0d before its read or due clock", out_tag[s],
                        clock_count);
               end
+              previous_clock = clock_count;
+              previous_slot  = s;
             end
           end
         end
