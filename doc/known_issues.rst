@@ -51,6 +51,49 @@ Restrictions of the code family
      - The commit checks the rate and that every step keeps a bit, not the distance of the punctured code. Firmware
        must choose a mask that suits its code. The tests at rate 3/4 use the systematic (1, 5/7) code.
 
+Two steps a clock
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason and status
+   * - The large build still takes one trellis step a clock (``ID.STEPS`` reads 1 on both builds).
+     - Every unit between the memories and the engines has its ``STEPS`` parameter and passes its unit tests at
+       ``STEPS`` = 2, and the decode datapath passes its ``*_steps2`` tests in both algorithms (Verification,
+       section Two steps a clock). The large build is not switched to ``STEPS`` = 2 yet, because the top-level
+       testbench's parity flip hook and extrinsic monitor watch one port and one result per clock, the cover modules
+       of the metric manager, the SISO engine and the inner schedule are bound with one-step widths, and the
+       top-level tests have not been run at two steps. ``top_steps_throughput``, ``top_steps_throughput_map``,
+       ``top_steps_throughput_gen`` and ``top_steps_throughput_map_gen`` assert that a job at K = 8,192, rate 1/2
+       and 8 iterations decodes in fewer cycles than its frame takes to arrive (16,456), and they fail on the large
+       build at one step a clock (26,274 and 27,994 cycles for the two algorithms with the accumulator, 28,335 and
+       30,047 with the general inner code). They are listed in ``dv/tests/known_failures.list``.
+   * - The units at two steps a clock have not been synthesized or timed.
+     - ``make synth``, ``make elab``, the gate-level targets and the layout tops elaborate ``STEPS`` = 1 only, and
+       ``syn/synth.tcl``, ``syn/elab.tcl`` and ``syn/sta.tcl`` read the single-port macro views alone, so they cannot
+       yet take the dual-port 1024x16 macro. ``make lint`` checks the large build at ``STEPS`` = 2 with Verilator and
+       slang. The radix-4 loop of the metric manager was mapped alone at about 7.3 ns with its longest register path
+       (into the pending minimum, off the loop) at about 9.5 ns, and it is about 5.3 times the area of the one-step
+       manager. The reliability update's two updates per clock in series, the interleaver's load path, the address
+       compare before the dual-port macros and the lane select behind the frame buffers have not been timed at all.
+   * - The formal proofs of the metric manager and the max-log-MAP recursion run at one step a clock.
+     - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
+       minutes and were stopped. Normalization at two steps rests on the bound assertions of ``rsc_metric_radix4_chk``
+       and of the recursion's checker in simulation. The interleaver's two-step proofs run in ``make formal``.
+   * - A merged write of two steps to one extrinsic word is not checked for overlapping lane masks.
+     - ``rsc_ext_mem`` merges a same-word pair into one port A write with both lane masks, and the second step wins a
+       lane that both would write. The schedule never writes one lane twice in a clock, but no assertion checks it.
+   * - The simulation model of the dual-port macro clocks both ports from ``A_CLK``.
+     - Every instance drives both port clocks from ``clk``. A design that clocked the ports apart would not be
+       modelled.
+   * - A max-log-MAP result of a step that came alone in the middle of a stream leaves in the slot counted from the
+       stream's first step, not in the slot of its step.
+     - Only the outer half has such single steps (gearbox bubbles), and ``rsc_out_gearbox`` packs results in step
+       order whatever their slot. Keeping the slot would need an output queue of up to 64 results per lane.
+
 Receive path
 ------------
 
