@@ -219,6 +219,15 @@ previous one left. The exit column that the first update pushes out is registere
 calculator reads both steps of a full clock in the next clock, the first from that register and the second from the
 last stage of the rows. The tags and priors move beside the exchange by the updates of each clock.
 
+Every lane must deliver the results of one clock's steps together, because the inner schedule writes the extrinsics of
+all lanes in the clock they arrive, on the port of each step, and two lanes of different steps could meet on one bank
+port. The SOVA engine therefore stamps each step with its slot and the clock it entered, and the output calculator
+holds an exit read one clock early until its step's turn, so every result leaves 22 clocks after its step in that
+step's slot. This holds whenever step ``X + 31`` enters within 16 clocks of step ``X`` or the flush reaches ``X`` in
+time, which the inner half always gives for every phase of a lane's start and end. With sparser input a result leaves
+later, still in step order. The max-log-MAP engine delivers every result of a stream without gaps 74 clocks after its
+step, in its slot.
+
 The max-log-MAP recursions take both steps from the stored metrics in the base of two single steps. The metrics
 after the first step, which the LLR stage needs, are formed beside the loop, and their minimum is taken from the first
 step's survivors. The engine splits each window bank, the alpha buffer and the output buffer into one
