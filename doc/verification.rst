@@ -458,6 +458,8 @@ Test                            What it checks
 ==============================  ======================================================================================
 ``siso_<suite>_steps2``         ``siso_smoke``, ``siso_codes``, ``siso_corner`` and ``siso_size_change`` with two steps
                                 a clock, every output against the model's engine
+``siso_latency_steps2``,        with ``+latency``, every result 22 clocks after its step and in its step's slot, for
+``siso_corner_latency_steps2``  every phase of a stream's start and end and spaced single steps in mid-stream
 ``metric_random``,              the metric manager against the testbench's one-step reference, with 400 random windows
 ``metric_random_steps2``        and the two clipped-candidate cases at every offset. The first runs at one step a clock
                                 on both builds, the second packs the steps into clocks of one or two at random places
@@ -483,9 +485,10 @@ Test                            What it checks
                                 port B reads) and in lane 1 of ``E_o2i``
 ==============================  ======================================================================================
 
-Not every datapath case with an odd ``W`` passes at two steps a clock yet. ``dp_k64_r12_steps2`` and
-``dp_gen4_k64_r12_steps2`` (W = 17), for example, fail at ``SEED=1`` with ``E_i2o`` entries that are never written,
-while ``dp_k68_r12_even_steps2`` (W = 18) passes.
+The datapath cases with an odd ``W`` (``dp_k64_r12_steps2``, ``dp_gen4_k64_r12_steps2`` and ``dp_k8192_r12_steps2``)
+lost ``E_i2o`` writes while a lane whose stream started or ended on a single step delivered its results a clock apart
+from the other lanes. They are the tests of the engines' fixed result latency at two steps a clock (Implementation,
+section Units at two steps a clock).
 
 The top-level tests in ``dv/tb/rsc_tb_steps_tests.svh`` and the model cases that they name are written for the large
 build at two steps a clock. They run today on the shipped large build, so at one step a clock.
