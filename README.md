@@ -23,8 +23,16 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 - A max-log-MAP engine beside the SOVA engine in every lane, chosen per configuration slot, with sliding windows of 32 steps.
 - Descriptor and completion rings with abort, bus error and parity error handling, statistics and an error log.
 - Two builds: large with S = 8 engines and small with S = 2.
+- Every engine and every unit between the memories and the engines built for one or two trellis steps a clock (`STEPS`), with a valid per step and dual-port banks at two steps.
 
-This tree carries release 1.0 with the max-log-MAP mode added. The `VERSION` field of the `ID` register reads 0x10 (major number 1 in bits [15:12], minor number 0 in bits [11:8]). Two release checks are not met on it: the AXI manager, the job engine and the register file changed after their passing layouts and were not laid out again, and the max-log-MAP engine has one finished sub-unit layout of four. Release 1.1, which will carry the max-log-MAP mode, waits for those layouts. Both are in the known issues.
+## Builds
+
+| build | engines S | steps per clock STEPS | `ID` |
+|---|---|---|---|
+| large | 8 | 1 | 0x5CCC1118 |
+| small | 2 | 1 | 0x5CCC1112 |
+
+This tree is release 1.1, which adds the max-log-MAP mode to release 1.0. The `VERSION` field of the `ID` register reads 0x11 (major number 1 in bits [15:12], minor number 1 in bits [11:8]), and the `STEPS` field in bits [7:4] gives the trellis steps that every engine takes per clock. The tree also carries the units for two steps a clock (radix-4 add-compare-select in both engines and dual-port frame and extrinsic banks), written once for both values of `STEPS` and tested at two steps in the unit and datapath tests, but the large build still runs one step a clock. The release checks that this tree does not meet are in the known issues.
 
 ## Running
 
@@ -32,7 +40,7 @@ You need GNU make, gcc, Verilator 5.052, slang, Yosys with the slang frontend, S
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, and a compile check of `sw/rsc_regs.h` |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the large build at `STEPS` = 2, and a compile check of `sw/rsc_regs.h` |
 | `make test BUILD=large` | every test of the large build (or `BUILD=small`) |
 | `make test BUILD=small TEST=sync_slip SEED=11` | one test with one seed |
 | `make test BUILD=large COVERAGE=1` | the same tests with line and cover-point coverage |
