@@ -426,9 +426,10 @@ Three units have a layout top of reduced size:
   PSLVERR, an ``RX_SLOT`` write that names one of them is refused with PSLVERR, and the job engine's selection reports
   them as not committed. The slots hold the CRC length and polynomial but no CRC matrix, which the job engine derives
   for each job, so the configuration port carries one slot and the layout top has 1,378 port bits. The synthesis step
-  of ``make pnr DESIGN=rsc_regfile_pnr`` gives 32,906 cells (8,704 of them buffers from the flow's ABC script) with
-  one slot, under the 40,000-cell limit, and 44,955 (12,418 buffers) with all four (``DESIGN_PARAMS="SLOTS 4"``),
-  above it, because each slot adds about 4,000 cells of registers, selection and buffers.
+  of ``make pnr DESIGN=rsc_regfile_pnr`` gives 33,391 cells with one slot on this tree, under the 40,000-cell limit.
+  An earlier tree gave 32,906 cells (8,704 of them buffers from the flow's ABC script) with one slot and 44,955
+  (12,418 buffers) with all four (``DESIGN_PARAMS="SLOTS 4"``), above it, because each slot adds about 4,000 cells of
+  registers, selection and buffers.
 
 Every layout top elaborates ``STEPS`` = 1, as both shipped builds do. The tops of the LLR store, the QPP generator, the
 SOVA engine and its reliability update, and the max-log-MAP engine and recursion have a ``STEPS`` parameter that
@@ -672,44 +673,44 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - pass
      - ``make pnr DESIGN=rsc_encoder_pnr``
    * - rsc_job_engine_pnr
-     - 16,719
+     - 16,616
      - 0
-     - 469,396
+     - 468,738
      - 0.810
      - 64 %
-     - 3.778
-     - 0.413
-     - 5.933
-     - 0.077
-     - 32,526 of 32,526
+     - 3.825
+     - 0.309
+     - 5.962
+     - 0.062
+     - 32,308 of 32,308
      - 0
      - pass
      - ``make pnr DESIGN=rsc_job_engine_pnr``
    * - rsc_regfile_pnr
-     - 32,906
+     - 33,391
      - 0
-     - 636,352
-     - 1.586
+     - 640,177
+     - 1.585
      - 43 %
-     - 3.429
-     - 0.605
-     - 6.567
-     - 0.107
-     - 40,373 of 40,373
+     - 3.274
+     - 0.510
+     - 6.702
+     - 0.080
+     - 40,797 of 40,797
      - 0
      - pass
      - ``make pnr DESIGN=rsc_regfile_pnr``
    * - rsc_axi_mgr_pnr
-     - 2,366
+     - 2,374
      - 0
-     - 60,742
-     - 0.152
+     - 61,446
+     - 0.153
      - 50 %
-     - 6.714
-     - 0.170
-     - 7.113
-     - 0.087
-     - 4,662 of 4,662
+     - 5.829
+     - 0.163
+     - 6.767
+     - 0.097
+     - 4,690 of 4,690
      - 0
      - pass
      - ``make pnr DESIGN=rsc_axi_mgr_pnr``

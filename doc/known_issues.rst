@@ -197,14 +197,6 @@ Implementation and sign-off
        large build meets 64 MHz there with 6.487 ns of setup slack and the small build with 5.136 ns. Wire delay, the
        reset net and hold at both corners are checked only by ``make pnr``, one unit at a time against the port
        budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires.
-   * - The AXI manager, the job engine and the register file were not laid out again after their RTL changed.
-     - ``IRQ_STATUS.CPL`` is now set from the handshake of the completion write's response, which adds a few gates in
-       each of the three units on a path from the ``m_axi_b*`` input ports to the interrupt status register, and the
-       register file stores the two-bit ``ALGORITHM`` field and compares the frame-shaping fields of a commit. Their
-       last passing layouts (Implementation, section Layout) are from before these changes. ``make synth`` of this
-       tree times the new paths before placement without failing paths, and
-       ``make pnr DESIGN=rsc_axi_mgr_pnr``, ``rsc_job_engine_pnr`` and ``rsc_regfile_pnr`` were not run on it,
-       because the machine's two layout slots held the encoder, the decision memory and the max-log-MAP sub-units.
    * - The gate-level figures are from an earlier tree.
      - ``make gate-sim`` and ``make gate-reset`` were started on the small build's netlist of this tree
        (``make synth BUILD=small``), and the Verilator compile of the netlist had not finished after 40 minutes on the
