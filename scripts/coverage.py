@@ -17,6 +17,7 @@ COVER_DIR = "dv/cover/"
 
 
 def read_tsv(path, columns):
+    columns = (columns,) if isinstance(columns, int) else columns
     """Rows of a tab-separated file without its comment lines, as (line number, fields)."""
     rows = []
     errors = []
@@ -25,8 +26,9 @@ def read_tsv(path, columns):
             if not line.strip() or line.startswith("#"):
                 continue
             fields = line.rstrip("\n").split("\t")
-            if len(fields) != columns:
-                errors.append(f"{path}:{number}: expected {columns} tab-separated fields, got {len(fields)}")
+            if len(fields) not in columns:
+                errors.append(f"{path}:{number}: expected {' or '.join(map(str, columns))} tab-separated fields, "
+                              f"got {len(fields)}")
                 continue
             rows.append((number, [field.strip() for field in fields]))
     return rows, errors
@@ -211,7 +213,9 @@ def measure(build, out, tests, exclusions, planned, minimum, say):
     # Cover points of the test plan
     points = read_points(merged)
     say(f"{build}: cover points")
-    for name, item in planned:
+    for name, item, builds in planned:
+        if builds is not None and build not in builds:
+            continue
         hits = points.pop(name, None)
         shown = "absent" if hits is None else str(hits)
         say(f"  {name:<52} {shown:>9}  {item}")
@@ -237,9 +241,10 @@ def main():
     failures += [f"registry: {error}" for error in errors]
     exclusions, errors = read_exclusions()
     failures += errors
-    rows, errors = read_tsv(COVER_POINTS, 2)
+    # A third column names the builds of a point that only two-step tests reach, all builds otherwise
+    rows, errors = read_tsv(COVER_POINTS, (2, 3))
     failures += errors
-    planned = [tuple(fields) for _, fields in rows]
+    planned = [(fields[0], fields[1], fields[2].split(",") if len(fields) == 3 else None) for _, fields in rows]
 
     for build in args.build.split(","):
         if build not in BUILD_SIZES:
