@@ -66,6 +66,7 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 18.50 Mbit/s large (28,339 cycles per job), 4.84 Mbit/s small (108,225 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
 | Throughput in max-log-MAP mode, same jobs as the two rows above | 18 Mbit/s large, 4.8 Mbit/s small | 18.73 Mbit/s large (27,998 cycles per job), 5.15 Mbit/s small (101,743 cycles per job) | `make test BUILD=large TEST=top_throughput_large_map`, `make test BUILD=small TEST=top_throughput_small_map` |
 | Throughput in max-log-MAP mode with the general inner code, same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 17.45 Mbit/s large (30,051 cycles per job), 4.77 Mbit/s small (109,937 cycles per job), both missed, see known issues | `make test BUILD=large TEST=top_throughput_large_map_gen`, `make test BUILD=small TEST=top_throughput_small_map_gen` |
+| Decode cycles at two steps a clock, decode datapath of the large build at `STEPS` = 2, rate 1/2, exactly 8 iterations, job start to done | under 16,456, the clocks of one frame | 13,362 SOVA and 14,319 max-log-MAP at K = 8,188, 14,341 max-log-MAP at K = 8,192 (budgets with the job overhead 13,960 and 14,730); the top level still runs one step a clock | `make test BUILD=large TEST=dp_k8188_r12_steps2,dp_k8188_r12_map_steps2,dp_k8192_r12_map_steps2` |
 | Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | -0.020 dB, the fixed point ahead (fixed point 2.002 dB, floating point 2.022 dB) | `make model MODEL_ARGS="--points 1.95,2.00,2.05 --max-bits 1e7 --workers 3"` |
 | Reference check, information bits and errors per point | at least 1,000,000 bits and 100 errors | 1,179,648 bits with 726 fixed-point and 553 floating-point errors at 1.95 dB, 2,064,384 bits with 210 and 236 at 2.00 dB, 1,474,560 bits with 102 and 125 at 2.05 dB | the same run |
 | Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2, max-log-MAP | 0.1 dB | 0.019 dB (fixed point 1.981 dB, floating point 1.962 dB) | `make model MODEL_ARGS="--algorithm map --points 1.90,1.95,2.00 --max-bits 1e7 --workers 3"` |
@@ -76,15 +77,15 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | none set | 0.57 dB (whole frame 13.60 dB), on the same earlier tree | same runs |
 | Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | at most the damaged frame lost and relock at the next marker in 99 % of trials, at the Eb/N0 of the model's BER of 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Bounded recovery, cycles from an abort, AXI error response or parity error to the completion write and the next descriptor fetch | completion written and ready again within 256 cycles | at most 176 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests on an earlier tree that counted parity cases from the flip, at most 77 cycles (large build) and 85 cycles (small build) from the failing read in `top_parity` with seeds 1 to 10 | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity`, `make test BUILD=large TEST=top_parity SEED=n` and `BUILD=small`, n = 1 to 10 |
-| Formal properties (interleaver banks, normalization, completion progress) | all proved | 426 of 426 proved, unbounded | `make formal` |
-| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 35 faults, 20 in control logic and 15 in other logic: 32 killed, 1 proved equivalent with eqy, 2 waived with a reason | `make mutants` (run by `bash .ci/run`) |
-| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.136 ns, large build 6.486 ns, no failing path in either; the max-log-MAP recursions 6.845 ns and its LLR stage 9.541 ns in the small build | `make synth BUILD=small`, `make synth BUILD=large` |
-| Area, standard cells before buffering and SRAM macros | none set | small build 505,845 cells (8.26 mm^2) and 22 macros (2.93 mm^2), large build 1,739,648 cells (28.16 mm^2) and 66 macros (3.82 mm^2); one max-log-MAP engine 70,060 cells (1.48 mm^2) beside one SOVA engine of 129,403 cells (1.74 mm^2) | same runs |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 99.0 % of lines (3,607 of 3,645), 98.2 % of branches (2,010 of 2,046), small 99.0 % of lines (3,610 of 3,645), 98.2 % of branches (2,010 of 2,046), 98 of the 98 listed cover points hit on each build, the max-log-MAP points included; `top_reg_reset` gave no coverage data in that run (see the CI row) | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
-| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 50 min 58 s on 8 cores beside both builds' synthesis, two layouts and the model's curves (131 minutes of CPU time, about 66 minutes estimated on 2 cores), missed; every step passed but `top_reg_reset` on both builds and the coverage step that needs its data, and that test was corrected to the two-bit `ALGORITHM` field and passes on both builds, see Implementation, section CI time | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | sixteen layouts pass (the fourteen units, the large build's decision memory and the max-log-MAP recursion, 1.343 ns of setup and 0.202 ns of hold slack, whose LLR stage, alpha buffer and window bank have no finished layout), worst setup slack 0.866 ns (output packer) and worst hold slack 0.010 ns (encoder, fast corner, see known issues). The encoder has 1.291 ns of setup slack and the decision memory 4.473 ns | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, and `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"`, then `python3 scripts/pnr_table.py` |
-| Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues, on an earlier tree | `make synth BUILD=small`, then `make gate-sim` |
-| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known, on an earlier tree | `make synth BUILD=small`, then `make gate-reset` |
+| Formal properties (interleaver banks, one and two steps a clock, normalization, completion progress) | all proved | 525 of 525 proved, unbounded (interleaver 43, metric manager 64, max-log-MAP recursion 405, job engine 13) | `make formal` (run by `bash .ci/run`) |
+| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 35 faults, 20 in control logic and 15 in other logic: 32 killed, 1 proved equivalent with eqy, 2 waived with a reason; the rows whose lines moved into `rsc_acs` or changed with the `STEPS` parameter follow their new text | `make mutants` (run by `bash .ci/run`) |
+| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.100 ns, no failing path, max-log-MAP recursions 7.729 ns; large build 6.486 ns on an earlier tree (the run of this tree was not finished, see known issues) | `make synth BUILD=small`, `make synth BUILD=large` |
+| Area, standard cells before buffering and SRAM macros | none set | small build 509,772 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,221 cells (1.38 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 1,739,648 cells (28.16 mm^2) and 66 macros (3.82 mm^2) on an earlier tree | same runs |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 99.2 % of lines (4,229 of 4,265), 98.4 % of branches (2,344 of 2,383), small 98.9 % of lines (3,996 of 4,039), 97.6 % of branches (2,158 of 2,211), 98 cover points on each build and the 5 two-step points of the max-log-MAP engine on the large build, all hit | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
+| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 56 min 14 s on 8 cores beside synthesis, gate-level runs and two layouts (201 minutes of user CPU time), missed; lint, tests (large 279 passed and 5 known failures, small 175 and 1), elab, formal and mutants passed, and coverage failed only on five unlisted two-step cover points, which were then listed and passed `make coverage` on that run's data | `bash .ci/run`, which runs `make ci` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | every unit of Implementation, section Layout passes. On this tree: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on earlier trees, worst setup slack 0.866 ns (output packer) and worst hold slack 0.010 ns (encoder, fast corner); the units whose RTL took the `STEPS` parameter were not laid out again (see known issues) | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, and `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"`, then `python3 scripts/pnr_table.py` |
+| Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
+| Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
 ## Documents
 
