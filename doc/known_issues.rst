@@ -197,11 +197,6 @@ Implementation and sign-off
        large build meets 64 MHz there with 6.487 ns of setup slack and the small build with 5.136 ns. Wire delay, the
        reset net and hold at both corners are checked only by ``make pnr``, one unit at a time against the port
        budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires.
-   * - The gate-level figures are from an earlier tree.
-     - ``make gate-sim`` and ``make gate-reset`` were started on the small build's netlist of this tree
-       (``make synth BUILD=small``), and the Verilator compile of the netlist had not finished after 40 minutes on the
-       loaded machine when the tree was committed. The README's gate-level rows are from the tree before the
-       max-log-MAP engine.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
@@ -220,11 +215,21 @@ Implementation and sign-off
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
-   * - CI's time on a 2-core machine is estimated, not measured, and is past the half hour.
-     - ``bash .ci/run`` of the tree with the max-log-MAP tests took 50 min 58 s on 8 cores beside synthesis, layouts
-       and the model's curves, with 131 minutes of CPU time, so it is estimated at about 66 minutes on 2 cores
-       (Implementation, section CI time). The run before the max-log-MAP tests took 28 min 16 s with 77 minutes of CPU
-       time. The max-log-MAP unit and top-level tests added most of the difference.
+   * - CI misses its half hour.
+     - ``bash .ci/run`` of this tree took 56 min 14 s on 8 cores beside synthesis, gate-level runs and two layouts,
+       with 201 minutes of user CPU time. The tests at two steps a clock, the 50 top-level tests of two steps a clock
+       and their Verilator builds added most of the time since the run of 50 min 58 s of the previous tree. Its
+       coverage step failed on five two-step cover points that were not yet listed, and ``make coverage`` passed on
+       the same data once they were. The run was not repeated, and its time on 2 cores was not measured.
+   * - ``make synth BUILD=large`` has no figures of this tree.
+     - The timing step of the run on the tree with the ID register's ``STEPS`` field was ended by the kernel's
+       out-of-memory kill at 7 GB while other builds shared the machine, and the run was not repeated on this tree.
+       The README's large-build synthesis figures are from the tree before the ``STEPS`` parameter.
+   * - The units whose RTL took the ``STEPS`` parameter were not laid out again at ``STEPS`` = 1.
+     - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
+       iteration controller's layout top and the max-log-MAP recursion changed their logic even at one step a clock
+       (for example the output calculator's held results), and their last passing layouts are from the tree before.
+       ``make synth BUILD=small`` of this tree times them before placement with 5.100 ns of worst slack.
    * - The mutants can fail CI on a loaded machine by their time limit alone.
      - ``run_mutants.py`` stops a mutant after 30 minutes, its testbench compile included, and runs four at a time at a
        lower priority beside the test compiles. In the run of the tree before its last testbench change (load average
@@ -241,18 +246,6 @@ Implementation and sign-off
      - The 8 MB check and the ``-O1`` build are in ``scripts/run_tests.py``, which ``make gate-sim`` does not use. Its
        netlist of cell functions was not sized against the check, and the gate-level testbench was not compiled
        again after the top-level tests moved into class methods.
-   * - The max-log-MAP engine's LLR stage, alpha buffer and window bank have no finished layout, and its forward
-       recursion and output buffer are not laid out on their own.
-     - The engine is laid out by its sub-units (Implementation, section Max-log-MAP engine), and only
-       ``make pnr DESIGN=rsc_map_recursion_pnr`` has finished, which passes. The first run of
-       ``make pnr DESIGN=rsc_map_llr_pnr``, at the default density of 0.6, ended its first detailed routing pass with
-       21,883 violations and was stopped. Its second run, at a density of 0.4 with more of Metal2 and Metal3 left free
-       in global routing (``syn/config.mk``), ended that pass with 15,631, and the first run of
-       ``make pnr DESIGN=rsc_map_buffer_pnr`` with 10,401. Both were still in detailed routing when this tree was
-       committed. ``make pnr DESIGN=rsc_map_window_bank_pnr`` was not started, because at
-       most two layouts share the machine. The forward recursion and the 39-bit output buffer share their module with
-       a laid-out or queued top, and the engine's control, its bank read select and the wires between its sub-units are
-       timed only before placement (``make synth``).
    * - The reliability update passes only with its third run's settings.
      - Its first two runs of ``make pnr DESIGN=rsc_rtu_pnr``, at 35 % utilization and a placement density of 0.6, did
        not finish detailed routing (7,215 violations after the second pass of the better one). Each bit of
