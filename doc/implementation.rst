@@ -742,6 +742,34 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_map_recursion_pnr``
+   * - rsc_map_llr_pnr
+     - 22,084
+     - 0
+     - 289,023
+     - 0.841
+     - 38 %
+     - 5.257
+     - 0.624
+     - 9.001
+     - 0.124
+     - 23,483 of 23,483
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_map_llr_pnr``
+   * - rsc_map_buffer_pnr
+     - 12,226
+     - 0
+     - 470,499
+     - 1.133
+     - 45 %
+     - 2.362
+     - 0.498
+     - 5.398
+     - 0.204
+     - 21,970 of 21,970
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_map_buffer_pnr``
 
 The table is from ``python3 scripts/pnr_table.py`` on the finished runs. The metric manager's detailed routing was
 stopped once during its antenna repair and then run again from its global route with the flow's ``do-5_2_route`` and
