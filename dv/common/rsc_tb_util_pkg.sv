@@ -73,4 +73,40 @@ package rsc_tb_util_pkg;
     return 1'b0;
   endfunction
 
+  // Interleaver position (f1 x + f2 x^2) mod n of an index taken modulo n
+  function automatic int qpp_position(int index, int n, int f1, int f2);
+    longint x;
+    x = longint'(index) % longint'(n);
+    if (x < 0) x += longint'(n);
+    return int'((longint'(f1) * x + longint'(f2) * ((x * x) % longint'(n))) % longint'(n));
+  endfunction
+
+  // Interleaver start values of a slot, Decoding algorithm document, section Slot derivations
+  function automatic rsc_pkg::slot_derived_t qpp_slot_values(int s, int n, int w, int f1, int f2,
+                                                             int warmup);
+    rsc_pkg::slot_derived_t der;
+    int dd;
+    der = '0;
+    der.n = rsc_pkg::N_W'(n);
+    der.w = rsc_pkg::W_W'(w);
+    dd = (2 * f2) % n;
+    for (int t = 0; t < s; t++) begin
+      int p;
+      int pi_value;
+      int delta;
+      p = ((t * w - warmup) % n + n) % n;
+      pi_value = qpp_position(p, n, f1, f2);
+      delta = int'((longint'(f1) + longint'(f2) * longint'(2 * p + 1)) % longint'(n));
+      der.qpp_bank_pi[t] = rsc_pkg::BANK_W'(pi_value / w);
+      der.qpp_bank_delta[t] = rsc_pkg::BANK_W'(delta / w);
+      if (t == 0) begin
+        der.qpp_off_pi = rsc_pkg::W_W'(pi_value % w);
+        der.qpp_off_delta = rsc_pkg::W_W'(delta % w);
+      end
+    end
+    der.qpp_bank_dd = rsc_pkg::BANK_W'(dd / w);
+    der.qpp_off_dd  = rsc_pkg::W_W'(dd % w);
+    return der;
+  endfunction
+
 endpackage

@@ -84,9 +84,7 @@ module rsc_inner_pass_tb;
   int case_errors;
 
   function automatic int qpp(int index);
-    longint x;
-    x = longint'(index) % longint'(n);
-    return int'((longint'(f1) * x + longint'(f2) * ((x * x) % longint'(n))) % longint'(n));
+    return qpp_position(index, n, f1, f2);
   endfunction
 
   task automatic fail(string text);
@@ -136,27 +134,7 @@ module rsc_inner_pass_tb;
 
   // Slot values of the Decoding algorithm document, section Slot derivations
   task automatic derive();
-    int dd;
-    der = '0;
-    der.n = N_W'(n);
-    der.w = W_W'(w);
-    dd = (2 * f2) % n;
-    for (int t = 0; t < S; t++) begin
-      int p;
-      int pi_value;
-      int delta;
-      p = ((t * w - int'(WARMUP)) % n + n) % n;
-      pi_value = qpp(p);
-      delta = int'((longint'(f1) + longint'(f2) * longint'(2 * p + 1)) % longint'(n));
-      der.qpp_bank_pi[t] = BANK_W'(pi_value / w);
-      der.qpp_bank_delta[t] = BANK_W'(delta / w);
-      if (t == 0) begin
-        der.qpp_off_pi = W_W'(pi_value % w);
-        der.qpp_off_delta = W_W'(delta % w);
-      end
-    end
-    der.qpp_bank_dd = BANK_W'(dd / w);
-    der.qpp_off_dd  = W_W'(dd % w);
+    der = qpp_slot_values(S, n, w, f1, f2, int'(WARMUP));
   endtask
 
   // Parity fault on one read of the pass
