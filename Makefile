@@ -13,10 +13,12 @@ COVERAGE ?= 0
 
 S_large := 8
 S_small := 2
+STEPS_large := 2
+STEPS_small := 1
 BUILDS := large small
 
 # Parameters given to the top for each build (empty for a stand-in top without S)
-TOP_PARAMS ?= S=$(S_$(or $*,$(BUILD)))
+TOP_PARAMS ?= S=$(S_$(or $*,$(BUILD))) STEPS=$(STEPS_$(or $*,$(BUILD)))
 
 FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR := $(FLOW_HOME)/platforms/ihp-sg13g2
@@ -24,7 +26,7 @@ export TMPDIR := /tmp
 
 MODEL_LISTS := -f dv/models/models.f
 
-.PHONY: help lint lint-header lint-steps2 lint-units elab-units filelists test coverage elab model synth pnr mutants mutants-ci ci clean \
+.PHONY: help lint lint-header lint-units elab-units filelists test coverage elab model synth pnr mutants mutants-ci ci clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -44,7 +46,7 @@ help:
 filelists:
 	@scripts/check_filelists.sh
 
-lint: filelists lint-header $(addprefix lint-,$(BUILDS)) lint-steps2 lint-units
+lint: filelists lint-header $(addprefix lint-,$(BUILDS)) lint-units
 	@echo "lint: PASS"
 
 # Register header compiled as C and C++ against values of the Interface specification
@@ -63,15 +65,6 @@ $(addprefix lint-,$(BUILDS)): lint-%: filelists
 	@echo "lint: slang, build $*, top $(TOP) $(TOP_PARAMS)"
 	slang -Werror --quiet -f rtl/rsc_$*.f $(MODEL_LISTS) --top $(TOP) \
 		$(foreach p,$(TOP_PARAMS),-G $(p))
-
-
-# The large build's units at two steps a clock, which the shipped builds do not elaborate yet
-lint-steps2: filelists
-	@echo "lint: verilator -Wall, build large at STEPS=2, top $(TOP)"
-	verilator --lint-only -Wall --timing rtl/rsc_waivers.vlt -f rtl/rsc_large.f $(MODEL_LISTS) \
-		--top-module $(TOP) -GS=$(S_large) -GSTEPS=2
-	@echo "lint: slang, build large at STEPS=2, top $(TOP)"
-	slang -Werror --quiet -f rtl/rsc_large.f $(MODEL_LISTS) --top $(TOP) -G S=$(S_large) -G STEPS=2
 
 
 LINT_UNITS ?=

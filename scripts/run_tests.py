@@ -15,7 +15,7 @@ import time
 
 BUILD_SIZES = {"large": 8, "small": 2}
 # Trellis steps per engine and clock of each build
-BUILD_STEPS = {"large": 1, "small": 1}
+BUILD_STEPS = {"large": 2, "small": 1}
 # Time limit of one testbench compile, Verilator and C++ together
 COMPILE_SECONDS = 1800
 # A generated C++ file above this size fails the compile. GCC takes minutes on such a file even at -O1, and it
