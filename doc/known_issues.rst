@@ -27,14 +27,15 @@ Restrictions of the code family
        capping the corrected extrinsics of each segment at the path-metric margin of the boundary states before it
        halved the fixed-point bit errors at 12.5 dB on 144 frames and changed little at 13.0 dB. It is not specified
        or built.
-   * - Max-log-MAP with the general inner code (1 + D^2)/(1 + D + D^2) misses the throughput target on both builds.
-     - At K = 8,192, rate 1/2, exactly 8 iterations and memory latency 40, a job takes 30,051 cycles on the large
-       build, which gives 17.45 Mbit/s against 18 Mbit/s (``make test BUILD=large TEST=top_throughput_large_map_gen``),
-       and 109,937 cycles on the small build, which gives 4.77 Mbit/s against 4.8 Mbit/s (``make test BUILD=small
-       TEST=top_throughput_small_map_gen``). The SOVA engines take 28,339 and 108,225 cycles for the same jobs, so
+   * - Max-log-MAP with the general inner code (1 + D^2)/(1 + D + D^2) misses the throughput target on the small
+       build.
+     - At K = 8,192, rate 1/2, exactly 8 iterations and memory latency 40, a job takes 109,937 cycles on the small
+       build, which gives 4.77 Mbit/s against 4.8 Mbit/s (``make test BUILD=small TEST=top_throughput_small_map_gen``,
+       listed in ``dv/tests/known_failures.list``). The SOVA engines take 108,225 cycles for the same jobs, so
        max-log-MAP costs about 100 cycles more per half, in line with its drain of 137 clocks after a stream's last
-       step (Decoding algorithm, section Max-log-MAP engine). With the accumulator, max-log-MAP reaches 18.73 and
-       5.15 Mbit/s. Both tests are listed in ``dv/tests/known_failures.list``.
+       step (Decoding algorithm, section Max-log-MAP engine). With the accumulator, max-log-MAP reaches 5.15 Mbit/s.
+       The large build at two steps a clock takes one job per frame time (16,456 cycles, 31.86 Mbit/s) in all four
+       large throughput tests, ``top_throughput_large_map_gen`` included.
    * - At K = 8,192 and rate 1/2, N = 16,392 = 2^3 x 3 x 683 admits only ``f2`` of 4,098, 8,196 or 12,294, so the
        quadratic permutation is nearly linear.
      - The interleaver is weak at this size and costs coding gain. The reference model left 54 bit errors in one
@@ -60,17 +61,17 @@ Two steps a clock
 
    * - Issue
      - Reason and status
-   * - The large build still takes one trellis step a clock (``ID.STEPS`` reads 1 on both builds).
-     - Every unit between the memories and the engines has its ``STEPS`` parameter and passes its unit tests at
-       ``STEPS`` = 2, and the decode datapath passes its ``*_steps2`` tests in both algorithms (Verification,
-       section Two steps a clock). The large build is not switched to ``STEPS`` = 2 yet, because the top-level
-       testbench's parity flip hook and extrinsic monitor watch one port and one result per clock, the cover modules
-       of the metric manager, the SISO engine and the inner schedule are bound with one-step widths, and the
-       top-level tests have not been run at two steps. ``top_steps_throughput``, ``top_steps_throughput_map``,
-       ``top_steps_throughput_gen`` and ``top_steps_throughput_map_gen`` assert that a job at K = 8,192, rate 1/2
-       and 8 iterations decodes in fewer cycles than its frame takes to arrive (16,456), and they fail on the large
-       build at one step a clock (26,274 and 27,994 cycles for the two algorithms with the accumulator, 28,335 and
-       30,047 with the general inner code). They are listed in ``dv/tests/known_failures.list``.
+   * - With the general inner code (1 + D^2)/(1 + D + D^2) a job of 16 iterations misses its cycle budget.
+     - At K = 8,192, rate 1/2, exactly 16 iterations and memory latency 40 the large build takes 27,591 cycles in SOVA
+       against 27,320 (``make test BUILD=large TEST=top_steps_throughput_16_gen``) and 29,511 cycles in max-log-MAP
+       against 28,860 (``TEST=top_steps_throughput_16_map_gen``). Both tests are listed in
+       ``dv/tests/known_failures.list``. With the accumulator the same jobs take 26,554 and 28,482 cycles, so the
+       general code costs about 65 cycles more an iteration in both algorithms. At 8 iterations it takes 14,519
+       (SOVA) and 15,471 (max-log-MAP) cycles, above the budgets of 13,960 and 14,730 but below the 16,456 clocks of a
+       frame that ``top_steps_throughput_gen`` and ``top_steps_throughput_map_gen`` assert.
+   * - The cover modules of the metric manager, the SISO engine and the inner schedule are bound with one-step widths.
+     - Their ports take one step's signals, so on the large build, which takes two steps a clock, the bind connects
+       only part of each step signal. They have not been reviewed at two steps.
    * - The units at two steps a clock have not been synthesized or timed.
      - ``make synth``, ``make elab``, the gate-level targets and the layout tops elaborate ``STEPS`` = 1 only, and
        ``syn/synth.tcl``, ``syn/elab.tcl`` and ``syn/sta.tcl`` read the single-port macro views alone, so they cannot

@@ -167,7 +167,9 @@ In ``rsc_tb_top`` a monitor (``dv/tb/rsc_tb_ext_mon.sv``) is bound into ``rsc_de
 from its job port. It keeps a shadow of every ``E_i2o`` and ``E_o2i`` write and every decision word, saves them at the
 end of each half, and records the channel LLRs as the decoder reads them. When the job completes it compares every
 extrinsic of every half of every iteration, every decision, ``iters_used``, ``corrected_bits`` and the status with the
-reference model. A mismatch prints a FAIL line with the job, the half, the lane, the position, the expected and the
+reference model. At two steps a clock the monitor takes the writes and LLR reads of both steps of a clock, the first
+step first, so a lane that both steps write in one clock holds the second step's value, as in the merged write of the
+array. A mismatch prints a FAIL line with the job, the half, the lane, the position, the expected and the
 seen value, so every top-level test that decodes checks the engines value by value.
 
 The expected trace comes from one of two places. A model case registers, for each job frame it checks, the trace that
@@ -491,7 +493,7 @@ from the other lanes. They are the tests of the engines' fixed result latency at
 section Units at two steps a clock).
 
 The top-level tests in ``dv/tb/rsc_tb_steps_tests.svh`` and the model cases that they name are written for the large
-build at two steps a clock. They run today on the shipped large build, so at one step a clock.
+build, which takes two steps a clock.
 
 ================================  ====================================================================================
 Test                              What it checks
@@ -513,21 +515,27 @@ Test                              What it checks
 ``top_steps_recovery``,           aborts in both halves, a bus error in the decision pass and parity errors in the
 ``top_steps_recovery_map``        frame buffer, ``E_o2i`` and ``E_i2o``, each inside a half and within the recovery
                                   bound, followed by a clean decode, and the ``STAT_PARITY``, ``STAT_BUS_ERR`` and
-                                  ``STAT_ABORTED`` counts
+                                  ``STAT_ABORTED`` counts. The frame-buffer symbol and the ``E_o2i`` value are read
+                                  first by the second step of a clock, and the test fails unless that read comes
+                                  through port B
 ``top_steps_throughput``,         decode cycles of K = 8,192 jobs at rate 1/2 and memory latency 40, SOVA and
 ``top_steps_throughput_map``,     max-log-MAP, accumulator and general inner code. Two jobs of 8 iterations must each
-``top_steps_throughput_gen``,     take fewer than the 16,456 clocks of a frame, and one job of 16 iterations is
-``top_steps_throughput_map_gen``  measured
+``top_steps_throughput_gen``,     take fewer than the 16,456 clocks of a frame
+``top_steps_throughput_map_gen``
+``top_steps_throughput_16``       the same jobs at 16 iterations, one job each, which must take fewer cycles than the
+and its ``_map``, ``_gen`` and    budget of 27,320 (SOVA) or 28,860 (max-log-MAP)
+``_map_gen`` variants
 ================================  ====================================================================================
 
-The four ``top_steps_throughput`` tests are listed in ``dv/tests/known_failures.list``, because the large build still
-takes one step a clock and cannot meet the frame time.
+Each of these tests prints its decode cycles beside the budget of its algorithm (13,960 and 14,730 cycles at 8
+iterations). The two general-code tests of 16 iterations miss their budget and are listed in
+``dv/tests/known_failures.list`` (see Known issues).
 
 Checks at two steps a clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The checkers below hold the assertions that matter at two steps a clock. Those that need a second port or a second
-step elaborate only at ``STEPS`` = 2, so no test of ``rsc_tb_top`` runs them at present.
+step elaborate only at ``STEPS`` = 2, so among the tests of ``rsc_tb_top`` only those of the large build run them.
 
 ==============================  ======================================================================================
 Checker                         Two-step checks
@@ -591,9 +599,12 @@ applies a list of flips in one cycle. A test times a flip from the half boundari
 from the code bits of an ENCODE job, so that the word has been written by the job and has not yet been read.
 
 The recovery bound counts from the parity error, which is the read that finds the flipped bit, not the flip. The same
-generate block watches the port of every flipped word and notes the first read after the flip, and the test fails when
-it sees none. That read is the failing one only if it uses the flipped value, so in ``E_o2i`` each test flips a bit of
-the lane that the half reads first and never a word whose other lane is read earlier. Every parity case checks the
+generate block watches the ports of every flipped word, port A and, at two steps a clock, port B of the frame buffers,
+``E_o2i`` and ``E_i2o``, and notes the first read after the flip and the ports that made it. The test fails when it sees
+none. A test names a frame-buffer symbol by its offset, as the error log does, and the block flips the bit in lane
+``a mod 2`` of word ``a / 2`` at two steps a clock. A frame-buffer read counts only when the store selects the flipped
+lane for that port. That read is the failing one only if it uses the flipped value, so in ``E_o2i`` each test flips a
+bit of the lane that the half reads first and never a word whose other lane is read earlier. Every parity case checks the
 completion and the next descriptor fetch against 256 cycles from that read.
 
 ============================  ===========================================================================================

@@ -155,7 +155,10 @@ task automatic cover_i2o_parity();
   expect_status(job, ST_PARITY);
   post(job);
   wait_fetch(serial);
-  wait_cycles(3 * slot_n(0) / S + 200);
+
+  // Flip as the outer half of iteration 2 starts, after the inner half has written every word and before the outer
+  // half reads them. A fixed delay would land elsewhere at two steps a clock.
+  wait_decode_point(POINT_OUTER, 2, "E_i2o flip");
   words = (slot_n(0) / S + 1) / 2;
   for (int unsigned bank = 0; bank < S; bank++)
     for (int unsigned word = 0; word < words; word++) queue_flip(MEM_EXT_I2O, 0, bank, word, 0);

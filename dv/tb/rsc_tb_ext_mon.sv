@@ -4,6 +4,7 @@ module rsc_tb_ext_mon
   import rsc_pkg::*;
 #(
     parameter int unsigned S = 8,
+    parameter int unsigned STEPS = 1,
     parameter int unsigned WORD_W = 12,
     parameter int unsigned DEC_ADDR_W = 8
 ) (
@@ -30,26 +31,26 @@ module rsc_tb_ext_mon
     input logic outer_start,
     input logic pass_start,
 
-    // Extrinsic and decision writes
-    input logic [S-1:0]                 i2o_req,
-    input logic [S-1:0]                 i2o_we,
-    input logic [S-1:0][    WORD_W-1:0] i2o_addr,
-    input logic [S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
-    input logic [S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
-    input logic [S-1:0]                 o2i_req,
-    input logic [S-1:0]                 o2i_we,
-    input logic [S-1:0][    WORD_W-1:0] o2i_addr,
-    input logic [S-1:0][EXT_PAIR_W-1:0] o2i_wdata,
-    input logic [S-1:0][EXT_PAIR_W-1:0] o2i_wmask,
+    // Extrinsic writes of each step, the first step of a clock at index 0, and decision writes
+    input logic [STEPS-1:0][S-1:0]                 i2o_req,
+    input logic [STEPS-1:0][S-1:0]                 i2o_we,
+    input logic [STEPS-1:0][S-1:0][    WORD_W-1:0] i2o_addr,
+    input logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
+    input logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
+    input logic [STEPS-1:0][S-1:0]                 o2i_req,
+    input logic [STEPS-1:0][S-1:0]                 o2i_we,
+    input logic [STEPS-1:0][S-1:0][    WORD_W-1:0] o2i_addr,
+    input logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] o2i_wdata,
+    input logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] o2i_wmask,
     input logic [S-1:0]                 dec_wr_req,
     input logic [S-1:0][DEC_ADDR_W-1:0] dec_wr_addr,
     input logic [S-1:0][DEC_WORD_W-1:0] dec_wr_data,
 
-    // Channel LLR reads
-    input logic           llr_rd_en,
-    input logic [W_W-1:0] llr_rd_offset,
-    input logic           llr_rd_valid,
-    input llr_t [  S-1:0] llr_rd_llr
+    // Channel LLR reads of each port
+    input logic [STEPS-1:0]                 llr_rd_en,
+    input logic [STEPS-1:0][       W_W-1:0] llr_rd_offset,
+    input logic [STEPS-1:0]                 llr_rd_valid,
+    input llr_t [STEPS-1:0][         S-1:0] llr_rd_llr
 );
 
   localparam int unsigned DEC_WORDS = 1 << DEC_ADDR_W;
@@ -100,8 +101,8 @@ module rsc_tb_ext_mon
   int unsigned job_max_iter;
   int unsigned job_stop;
 
-  logic [1:0] read_pending;
-  logic [1:0][W_W-1:0] read_offset;
+  logic [1:0][STEPS-1:0] read_pending;
+  logic [1:0][STEPS-1:0][W_W-1:0] read_offset;
 
   function automatic void fail(string message);
     errors++;
@@ -150,31 +151,38 @@ module rsc_tb_ext_mon
     end else begin
       if (job_start) start_job();
 
-      // Channel LLRs as the decoder reads them
-      if (busy && read_pending[1] && llr_rd_valid) begin
-        for (int b = 0; b < S; b++) begin
-          automatic int index = b * job_w + int'(read_offset[1]);
-          if (index < int'(job_n)) begin
-            if (chan_read[index] && chan_seen[index] != byte'(llr_rd_llr[b])) chan_conflicts++;
-            chan_seen[index] = byte'(llr_rd_llr[b]);
-            chan_read[index] = 1'b1;
+      // Channel LLRs as the decoder reads them, on every port
+      for (int p = 0; p < STEPS; p++) begin
+        if (busy && read_pending[1][p] && llr_rd_valid[p]) begin
+          for (int b = 0; b < S; b++) begin
+            automatic int index = b * job_w + int'(read_offset[1][p]);
+            if (index < int'(job_n)) begin
+              if (chan_read[index] && chan_seen[index] != byte'(llr_rd_llr[p][b])) chan_conflicts++;
+              chan_seen[index] = byte'(llr_rd_llr[p][b]);
+              chan_read[index] = 1'b1;
+            end
           end
         end
       end
       read_pending = {read_pending[0], llr_rd_en};
       read_offset  = {read_offset[0], llr_rd_offset};
 
-      // Extrinsic and decision writes
+      // Take the extrinsic writes of a clock in step order, so the later step wins a lane written by both, as in
+      // the merged port A write of the array
       if (busy) begin
-        for (int b = 0; b < S; b++) begin
-          for (int lane = 0; lane < 2; lane++) begin
-            automatic int index = b * job_w + 2 * int'(i2o_addr[b]) + lane;
-            if (i2o_req[b] && i2o_we[b] && i2o_wmask[b][lane*LLR_W] && index < N_MAX)
-              shadow_i2o[index] = byte'($signed(i2o_wdata[b][lane*LLR_W+:LLR_W]));
-            index = b * job_w + 2 * int'(o2i_addr[b]) + lane;
-            if (o2i_req[b] && o2i_we[b] && o2i_wmask[b][lane*LLR_W] && index < N_MAX)
-              shadow_o2i[index] = byte'($signed(o2i_wdata[b][lane*LLR_W+:LLR_W]));
+        for (int p = 0; p < STEPS; p++) begin
+          for (int b = 0; b < S; b++) begin
+            for (int lane = 0; lane < 2; lane++) begin
+              automatic int index = b * job_w + 2 * int'(i2o_addr[p][b]) + lane;
+              if (i2o_req[p][b] && i2o_we[p][b] && i2o_wmask[p][b][lane*LLR_W] && index < N_MAX)
+                shadow_i2o[index] = byte'($signed(i2o_wdata[p][b][lane*LLR_W+:LLR_W]));
+              index = b * job_w + 2 * int'(o2i_addr[p][b]) + lane;
+              if (o2i_req[p][b] && o2i_we[p][b] && o2i_wmask[p][b][lane*LLR_W] && index < N_MAX)
+                shadow_o2i[index] = byte'($signed(o2i_wdata[p][b][lane*LLR_W+:LLR_W]));
+            end
           end
+        end
+        for (int b = 0; b < S; b++) begin
           if (dec_wr_req[b]) begin
             shadow_dec[b][dec_wr_addr[b]] = dec_wr_data[b];
             dec_seen[b][dec_wr_addr[b]]   = 1'b1;
@@ -506,6 +514,7 @@ endmodule
 
 bind rsc_decoder rsc_tb_ext_mon #(
     .S         (S),
+    .STEPS     (STEPS),
     .WORD_W    (WORD_W),
     .DEC_ADDR_W(DEC_ADDR_W)
 ) u_ext_mon (

@@ -103,6 +103,27 @@ task automatic steps_parity(string what, decode_point_e point, int unsigned iter
   expect_stop_in_half(what, stopped);
 endtask
 
+// E_o2i value first read by the last step of a clock, at or after the given step
+function automatic int unsigned pick_o2i_last_step(int unsigned step);
+  int unsigned w = slot_n(0) / S;
+  while (step < w) begin
+    int unsigned n = pick_o2i_value(step);
+    int unsigned first = o2i_first_step(n);
+    if (first < step) break;
+    if (first % STEPS == STEPS - 1) return n;
+    step = first + 1;
+  end
+  fail($sformatf("no E_o2i value first read by step %0d of a clock", STEPS));
+  return 0;
+endfunction
+
+// The failing read of the last flips came through the given port
+function automatic void expect_read_port(string what, int unsigned port);
+  if (!flip_read_ports[port])
+    fail($sformatf("%s: the failing read was on port %s, expected port %s", what, port_names(flip_read_ports),
+                   port_names(2'(1) << port)));
+endfunction
+
 // Abort, AXI error response and parity error inside the halves of a decode, each within the recovery bound
 task automatic test_steps_recovery();
   stored_bit_t target;
@@ -120,14 +141,17 @@ task automatic test_steps_recovery();
   // Bus error in the decision pass
   steps_write_error();
 
-  // Frame buffer, E_o2i and E_i2o reads inside their halves
+  // Frame buffer, E_o2i and E_i2o reads inside their halves. The frame symbol and the E_o2i value are read by the last
+  // step of a clock, which takes the last port (port B at two steps a clock).
   bank   = $urandom_range(S - 1);
-  word   = FRAME_EARLY_OFFSET + $urandom_range(8);
+  word   = FRAME_EARLY_OFFSET + STEPS * $urandom_range(8 / STEPS) + STEPS - 1;
   target = stored_bit(MEM_FRAME, frames_used % 2, bank, word, $urandom_range(LLR_W - 1));
   steps_parity("frame buffer", POINT_INNER, 1, target);
-  n = pick_o2i_value(EXT_READ_STEP + $urandom_range(8));
+  expect_read_port("frame buffer", STEPS - 1);
+  n = pick_o2i_last_step(EXT_READ_STEP + $urandom_range(8));
   note($sformatf("E_o2i index %0d, first read %0d steps into the inner half", n, o2i_first_step(n)));
   steps_parity("E_o2i", POINT_INNER, 2, ext_bit(MEM_EXT_O2I, n, 1'b0));
+  expect_read_port("E_o2i", STEPS - 1);
   bank = $urandom_range(S - 1);
   n = bank * (slot_n(0) / S) + 2 * I2O_EARLY_OFFSET + $urandom_range(16);
   steps_parity("E_i2o", POINT_OUTER, 1, ext_bit(MEM_EXT_I2O, n, 1'b0));
@@ -137,16 +161,26 @@ task automatic test_steps_recovery();
   reg_expect(REG_STAT_BASE + 12'h14, 3, '1, "STAT_ABORTED");
 endtask
 
-// Decode cycles of single jobs at K = 8192, rate 1/2, memory latency 40, each job posted once its frame is captured
+// Decode cycles of single jobs at K = 8192, rate 1/2, memory latency 40, each job posted once its frame is captured.
+// Jobs of 8 iterations must take fewer cycles than a frame takes to arrive, a job of 16 iterations (+iterations=16)
+// must stay within the budget of 16 iterations.
 task automatic test_steps_throughput();
   slot_t cfg = make_slot(STEPS_THROUGHPUT_K, 1, 16'h3, 2);
   string inner_name = "acc";
   int unsigned budget = (default_algorithm() == 2) ? 1 : 0;
+  int unsigned iterations = 8;
+  int unsigned count;
   longint unsigned cycles;
   job_t job;
 
   // Tables of the inner code named on the command line
   void'($value$plusargs("inner=%s", inner_name));
+  void'($value$plusargs("iterations=%d", iterations));
+  if (iterations != 8 && iterations != STEPS_LONG_MAX_ITER) begin
+    fail($sformatf("+iterations=%0d, expected 8 or %0d", iterations, STEPS_LONG_MAX_ITER));
+    return;
+  end
+  count = (iterations == 8) ? STEPS_THROUGHPUT_JOBS : 1;
   run_script($sformatf(
              "python3 dv/tb/rsc_tb_loopback.py setup 1_2 %s %0d %s --inner %s", build_name(), seed, out_dir, inner_name
              ));
@@ -163,29 +197,30 @@ task automatic test_steps_throughput();
   fast_memory();
   mem.read_latency  = 40;
   mem.write_latency = 40;
-  start_rx(STEPS_THROUGHPUT_JOBS + 3);
-  note($sformatf("%s, inner code %s, S = %0d, STEPS = %0d", algorithm_name(), inner_name, S, STEPS));
+  start_rx(count + 3);
+  note($sformatf("%s, inner code %s, S = %0d, STEPS = %0d, %0d iterations", algorithm_name(), inner_name, S, STEPS,
+                 iterations));
 
-  // Jobs of exactly 8 iterations against the frame time
-  for (int unsigned i = 0; i < STEPS_THROUGHPUT_JOBS; i++) begin
+  // Jobs of exactly the given iterations
+  for (int unsigned i = 0; i < count; i++) begin
     wait_frames(i + 1, "frame of the throughput job");
-    job = decode_job(8);
+    job = decode_job(iterations);
     post(job);
-    wait_done(i, 400_000);
+    wait_done(i, 400_000 * iterations / 8);
     cycles = jobs[i].done_cycle - jobs[i].fetch_cycle;
-    $display("throughput: job %0d, 8 iterations in %0d cycles, budget %0d, frame %0d clocks", i, cycles,
-             STEPS_BUDGET_8[budget], STEPS_FRAME_CLOCKS);
-    if (jobs[i].done_cycle == 0 || cycles >= STEPS_FRAME_CLOCKS)
-      fail($sformatf(
-           "8 iterations took %0d cycles, not fewer than the %0d clocks of a frame", cycles, STEPS_FRAME_CLOCKS));
+    if (iterations == 8) begin
+      $display("throughput: job %0d, 8 iterations in %0d cycles, budget %0d, frame %0d clocks", i, cycles,
+               STEPS_BUDGET_8[budget], STEPS_FRAME_CLOCKS);
+      if (jobs[i].done_cycle == 0 || cycles >= STEPS_FRAME_CLOCKS)
+        fail($sformatf(
+             "8 iterations took %0d cycles, not fewer than the %0d clocks of a frame", cycles, STEPS_FRAME_CLOCKS));
+    end else begin
+      $display("throughput: job %0d, %0d iterations in %0d cycles, budget %0d", i, iterations, cycles,
+               STEPS_BUDGET_16[budget]);
+      if (jobs[i].done_cycle == 0 || cycles >= STEPS_BUDGET_16[budget])
+        fail($sformatf("%0d iterations took %0d cycles, not fewer than the budget of %0d", iterations, cycles,
+                       STEPS_BUDGET_16[budget]));
+    end
   end
-
-  // One job of 16 iterations, measured without a bound
-  wait_frames(STEPS_THROUGHPUT_JOBS + 1, "frame of the 16-iteration job");
-  job = decode_job(STEPS_LONG_MAX_ITER);
-  post(job);
-  wait_done(STEPS_THROUGHPUT_JOBS, 800_000);
-  cycles = jobs[STEPS_THROUGHPUT_JOBS].done_cycle - jobs[STEPS_THROUGHPUT_JOBS].fetch_cycle;
-  $display("throughput: 16 iterations in %0d cycles, budget %0d", cycles, STEPS_BUDGET_16[budget]);
-  reap(STEPS_THROUGHPUT_JOBS + 1);
+  reap(count);
 endtask

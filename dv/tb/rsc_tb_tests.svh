@@ -961,12 +961,26 @@ stored_bit_t flip_pending[$];
 stored_bit_t flip_watch[$];
 longint unsigned flip_applied_cycle;
 longint unsigned flip_read_cycle;
+logic [1:0] flip_read_ports;
 longint unsigned data_write_cycle[int unsigned];
 int unsigned data_write_count[int unsigned];
 
-// Read of one RAM word, as its port shows it
+// Read of one RAM word, as one port shows it
 function automatic bit word_read(logic req, logic we, longint unsigned addr, int unsigned word);
   return req && !we && addr == longint'(word);
+endfunction
+
+// Array word and stored bit of a flip. Tests name a frame-buffer symbol by its offset, as the error log does, and a
+// frame-buffer word holds STEPS symbols, so offset a is in word a / STEPS, lane a % STEPS. The parity bits of the
+// lanes follow the data bits of all lanes.
+function automatic stored_bit_t array_bit(stored_bit_t target);
+  stored_bit_t stored = target;
+  if (target.memory == MEM_FRAME) begin
+    int unsigned lane = target.word % STEPS;
+    stored.word = target.word / STEPS;
+    stored.position = (target.position < LLR_W) ? lane * LLR_W + target.position : STEPS * LLR_W + lane;
+  end
+  return stored;
 endfunction
 
 // Every hierarchical path into a RAM array of the design is in this block. A path into a generate block needs a
@@ -977,7 +991,7 @@ for (genvar t = 0; t < S; t++) begin : g_flip
   int unsigned applied = 0;
   always @(flip_now) begin
     for (; applied < flip_requests.size(); applied++) begin
-      automatic stored_bit_t request = flip_requests[applied];
+      automatic stored_bit_t request = array_bit(flip_requests[applied]);
       if (request.bank == t) begin
         case (request.memory)
           MEM_FRAME:
@@ -997,44 +1011,58 @@ for (genvar t = 0; t < S; t++) begin : g_flip
     end
   end
 
-  // Note the first read of a flipped word after its flip, which is the read that fails
+  // Note the first read of a flipped word after its flip, which is the read that fails, and the ports that made it.
+  // The frame buffers, E_o2i and E_i2o have a port per step. A frame-buffer read checks only the lane of its symbol,
+  // so it counts only when the store selects the flipped lane for that port.
   always @(posedge clk) begin
-    if (flip_read_cycle == 0 && cycle > flip_applied_cycle) begin
+    if ((flip_read_cycle == 0 || flip_read_cycle == cycle) && cycle > flip_applied_cycle) begin
       foreach (flip_watch[i]) begin
-        automatic stored_bit_t target = flip_watch[i];
-        automatic bit read = 1'b0;
-        if (target.bank == t) begin
-          case (target.memory)
-            MEM_FRAME:
-            if (target.buffer == 0)
-              read = word_read(dut.u_llr_store.g_buf[0].g_bank[t].u_ram.req, dut.u_llr_store.g_buf[0].g_bank[t].u_ram.we,
-                               dut.u_llr_store.g_buf[0].g_bank[t].u_ram.addr, target.word);
-            else
-              read = word_read(dut.u_llr_store.g_buf[1].g_bank[t].u_ram.req, dut.u_llr_store.g_buf[1].g_bank[t].u_ram.we,
-                               dut.u_llr_store.g_buf[1].g_bank[t].u_ram.addr, target.word);
-            MEM_EXT_O2I:
-            read = word_read(dut.u_decoder.u_e_o2i.g_bank[t].u_ram.req, dut.u_decoder.u_e_o2i.g_bank[t].u_ram.we,
-                             dut.u_decoder.u_e_o2i.g_bank[t].u_ram.addr, target.word);
-            MEM_EXT_I2O:
-            read = word_read(dut.u_decoder.u_e_i2o.g_bank[t].u_ram.req, dut.u_decoder.u_e_i2o.g_bank[t].u_ram.we,
-                             dut.u_decoder.u_e_i2o.g_bank[t].u_ram.addr, target.word);
-            MEM_DECISION:
-            if (target.buffer == 0)
-              read = word_read(dut.u_decoder.u_dec_mem.g_buffer[0].g_bank[t].u_ram.req,
-                               dut.u_decoder.u_dec_mem.g_buffer[0].g_bank[t].u_ram.we,
-                               dut.u_decoder.u_dec_mem.g_buffer[0].g_bank[t].u_ram.addr, target.word);
-            else
-              read = word_read(dut.u_decoder.u_dec_mem.g_buffer[1].g_bank[t].u_ram.req,
-                               dut.u_decoder.u_dec_mem.g_buffer[1].g_bank[t].u_ram.we,
-                               dut.u_decoder.u_dec_mem.g_buffer[1].g_bank[t].u_ram.addr, target.word);
-            MEM_ENC_ILV:
-            if (t == 0)
-              read = word_read(dut.u_encoder.u_ilv_ram.req, dut.u_encoder.u_ilv_ram.we, dut.u_encoder.u_ilv_ram.addr,
-                               target.word);
-            default: read = 1'b0;
-          endcase
+        automatic stored_bit_t target = array_bit(flip_watch[i]);
+        automatic int unsigned lane = flip_watch[i].word % STEPS;
+        for (int p = 0; p < STEPS; p++) begin
+          automatic bit read = 1'b0;
+          if (target.bank == t) begin
+            case (target.memory)
+              MEM_FRAME:
+              if (int'(dut.u_llr_store.rd_lane[p]) == lane) begin
+                if (target.buffer == 0)
+                  read = word_read(dut.u_llr_store.g_buf[0].g_bank[t].u_ram.req[p],
+                                   dut.u_llr_store.g_buf[0].g_bank[t].u_ram.we[p],
+                                   dut.u_llr_store.g_buf[0].g_bank[t].u_ram.addr[p], target.word);
+                else
+                  read = word_read(dut.u_llr_store.g_buf[1].g_bank[t].u_ram.req[p],
+                                   dut.u_llr_store.g_buf[1].g_bank[t].u_ram.we[p],
+                                   dut.u_llr_store.g_buf[1].g_bank[t].u_ram.addr[p], target.word);
+              end
+              MEM_EXT_O2I:
+              read = word_read(dut.u_decoder.u_e_o2i.g_bank[t].u_ram.req[p], dut.u_decoder.u_e_o2i.g_bank[t].u_ram.we[p],
+                               dut.u_decoder.u_e_o2i.g_bank[t].u_ram.addr[p], target.word);
+              MEM_EXT_I2O:
+              read = word_read(dut.u_decoder.u_e_i2o.g_bank[t].u_ram.req[p], dut.u_decoder.u_e_i2o.g_bank[t].u_ram.we[p],
+                               dut.u_decoder.u_e_i2o.g_bank[t].u_ram.addr[p], target.word);
+              MEM_DECISION:
+              if (p == 0) begin
+                if (target.buffer == 0)
+                  read = word_read(dut.u_decoder.u_dec_mem.g_buffer[0].g_bank[t].u_ram.req[0],
+                                   dut.u_decoder.u_dec_mem.g_buffer[0].g_bank[t].u_ram.we[0],
+                                   dut.u_decoder.u_dec_mem.g_buffer[0].g_bank[t].u_ram.addr[0], target.word);
+                else
+                  read = word_read(dut.u_decoder.u_dec_mem.g_buffer[1].g_bank[t].u_ram.req[0],
+                                   dut.u_decoder.u_dec_mem.g_buffer[1].g_bank[t].u_ram.we[0],
+                                   dut.u_decoder.u_dec_mem.g_buffer[1].g_bank[t].u_ram.addr[0], target.word);
+              end
+              MEM_ENC_ILV:
+              if (t == 0 && p == 0)
+                read = word_read(dut.u_encoder.u_ilv_ram.req[0], dut.u_encoder.u_ilv_ram.we[0],
+                                 dut.u_encoder.u_ilv_ram.addr[0], target.word);
+              default: read = 1'b0;
+            endcase
+          end
+          if (read) begin
+            flip_read_cycle = cycle;
+            flip_read_ports[p] = 1'b1;
+          end
         end
-        if (read && flip_read_cycle == 0) flip_read_cycle = cycle;
       end
     end
   end
@@ -1062,8 +1090,18 @@ task automatic apply_flips();
   flip_pending.delete();
   flip_applied_cycle = cycle;
   flip_read_cycle = 0;
+  flip_read_ports = '0;
   ->flip_now;
 endtask
+
+function automatic string port_names(logic [1:0] ports);
+  case (ports)
+    2'b01: return "A";
+    2'b10: return "B";
+    2'b11: return "A and B";
+    default: return "none";
+  endcase
+endfunction
 
 // Cycle of the first read of a flipped word since the last flips, the event of the recovery bound
 function automatic longint unsigned failing_read_cycle(string what, longint unsigned flip_cycle);
@@ -1071,7 +1109,8 @@ function automatic longint unsigned failing_read_cycle(string what, longint unsi
     fail($sformatf("%s: no read of a flipped word seen", what));
     return flip_cycle;
   end
-  note($sformatf("%s: flipped word first read %0d cycles after the flip", what, flip_read_cycle - flip_cycle));
+  note($sformatf("%s: flipped word first read %0d cycles after the flip, on port %s", what, flip_read_cycle - flip_cycle,
+                 port_names(flip_read_ports)));
   return flip_read_cycle;
 endfunction
 
