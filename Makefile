@@ -22,6 +22,11 @@ TOP_PARAMS ?= S=$(S_$(or $*,$(BUILD))) STEPS=$(STEPS_$(or $*,$(BUILD)))
 
 FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR := $(FLOW_HOME)/platforms/ihp-sg13g2
+
+# Dual-port macro of the two-step banks, whose views come from the PDK as in syn/config.mk
+DUAL_PORT_MACROS := RM_IHPSG13_2P_1024x16_c2_bm_bist
+DUAL_PORT_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+MACRO_VIEWS = PLATFORM_DIR=$(PLATFORM_DIR) DUAL_PORT_DIR=$(DUAL_PORT_DIR) DUAL_PORT_MACROS="$(DUAL_PORT_MACROS)"
 export TMPDIR := /tmp
 
 MODEL_LISTS := -f dv/models/models.f
@@ -103,14 +108,14 @@ elab-units:
 		{ cat rtl/rsc_large.f; echo syn/units/$$unit.sv; } > $(OUT)/elab/$$unit.f; \
 		echo "elab: yosys, top $$unit, log $(OUT)/elab/$$unit.log"; \
 		ELAB_TOP=$$unit ELAB_PARAMS="" ELAB_FILELIST=$(OUT)/elab/$$unit.f \
-			PLATFORM_DIR=$(PLATFORM_DIR) yosys -q -l $(OUT)/elab/$$unit.log -c syn/elab.tcl; \
+			$(MACRO_VIEWS) yosys -q -l $(OUT)/elab/$$unit.log -c syn/elab.tcl; \
 	done
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(OUT)/elab
 	@echo "elab: yosys, build $*, top $(TOP) $(TOP_PARAMS), log $(OUT)/elab/$*.log"
 	ELAB_TOP=$(TOP) ELAB_PARAMS="$(TOP_PARAMS)" ELAB_FILELIST=rtl/rsc_$*.f \
-		PLATFORM_DIR=$(PLATFORM_DIR) yosys -q -l $(OUT)/elab/$*.log -c syn/elab.tcl
+		$(MACRO_VIEWS) yosys -q -l $(OUT)/elab/$*.log -c syn/elab.tcl
 
 # Reference model
 model:
@@ -130,9 +135,10 @@ synth:
 synth-netlist:
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $(addprefix $(SYNTH_DIR)/,$(TOP).v area.json timing.rpt endpoints.rpt unit_paths.rpt summary.rpt)
-	@echo "synth: yosys, build $(BUILD), top $(TOP), log $(SYNTH_DIR)/yosys.log"
-	SYNTH_TOP=$(TOP) SYNTH_PARAMS="$(TOP_PARAMS)" SYNTH_FILELIST=rtl/rsc_$(BUILD).f \
-		SYNTH_OUT=$(SYNTH_DIR) PLATFORM_DIR=$(PLATFORM_DIR) FLOW_HOME=$(FLOW_HOME) \
+	@{ cat rtl/rsc_$(BUILD).f; ls syn/units/$(TOP).sv 2> /dev/null || true; } > $(SYNTH_DIR)/files.f
+	@echo "synth: yosys, build $(BUILD), top $(TOP) $(TOP_PARAMS), log $(SYNTH_DIR)/yosys.log"
+	SYNTH_TOP=$(TOP) SYNTH_PARAMS="$(TOP_PARAMS)" SYNTH_FILELIST=$(SYNTH_DIR)/files.f \
+		SYNTH_OUT=$(SYNTH_DIR) $(MACRO_VIEWS) FLOW_HOME=$(FLOW_HOME) \
 		/usr/bin/time -v -o $(SYNTH_DIR)/yosys.time yosys -l $(SYNTH_DIR)/yosys.log \
 		-c syn/synth.tcl | grep --line-buffered -E "^[0-9]+\. Executing|^merge_modules"
 
@@ -141,10 +147,11 @@ synth-timing:
 	@rm -f $(addprefix $(SYNTH_DIR)/,timing.rpt endpoints.rpt unit_paths.rpt summary.rpt)
 	@echo "synth: buffering and timing at the slow corner in OpenROAD, at most $(STA_MEMORY_GB) GB, report $(SYNTH_DIR)/timing.rpt"
 	ulimit -v $$(( $(STA_MEMORY_GB) * 1024 * 1024 )); \
-		SYNTH_TOP=$(TOP) SYNTH_OUT=$(SYNTH_DIR) PLATFORM_DIR=$(PLATFORM_DIR) \
+		SYNTH_TOP=$(TOP) SYNTH_OUT=$(SYNTH_DIR) $(MACRO_VIEWS) \
 		/usr/bin/time -v -o $(SYNTH_DIR)/sta.time openroad -no_init -exit syn/sta.tcl \
 		> $(SYNTH_DIR)/timing.rpt
-	python3 scripts/synth_report.py --dir $(SYNTH_DIR) --top $(TOP) | tee $(SYNTH_DIR)/summary.rpt
+	python3 scripts/synth_report.py --dir $(SYNTH_DIR) --top $(TOP) --params "$(TOP_PARAMS)" \
+		| tee $(SYNTH_DIR)/summary.rpt
 
 # Place and route with the stock flow
 DESIGN ?= rsc_top
@@ -174,7 +181,7 @@ gate-netlist:
 	@test -f $(GATE_NETLIST) || { echo "FAIL: no netlist at $(GATE_NETLIST), run make synth BUILD=small"; exit 1; }
 	@mkdir -p $(GATE_OUT)
 	@echo "gate: netlist $(GATE_NETLIST), log $(GATE_OUT)/yosys.log"
-	GATE_TOP=rsc_top GATE_NETLIST=$(GATE_NETLIST) GATE_OUT=$(GATE_OUT) PLATFORM_DIR=$(PLATFORM_DIR) \
+	GATE_TOP=rsc_top GATE_NETLIST=$(GATE_NETLIST) GATE_OUT=$(GATE_OUT) $(MACRO_VIEWS) \
 		yosys -q -l $(GATE_OUT)/yosys.log -c syn/gate.tcl
 
 # Verilator on the netlist with the cell functions inlined and the SRAM models, one top-level test
@@ -231,6 +238,7 @@ gate-reset: gate-netlist
 	iverilog -g2012 -gno-specify -DFUNCTIONAL -o $(GATE_OUT)/reset/tb.vvp -s rsc_gate_reset_tb \
 		$(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v \
 		$(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+		$(if $(filter RM_IHPSG13_2P_%,$(GATE_MACROS)),$(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v) \
 		$(addprefix $(SRAM_VERILOG)/,$(addsuffix .v,$(GATE_MACROS))) \
 		$(GATE_OUT)/rsc_top_cells.v $(GATE_OUT)/rsc_top.v dv/gate/rsc_gate_reset_tb.sv \
 		> $(GATE_OUT)/reset/compile.log 2>&1 || { tail -5 $(GATE_OUT)/reset/compile.log; exit 1; }

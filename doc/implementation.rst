@@ -51,7 +51,23 @@ build is timed flat, in one OpenROAD run.
 ``scripts/synth_report.py`` writes the summary to ``build/synth/<BUILD>/summary.rpt`` and fails the target on a
 missing, cut or unreadable report. It lists the cells and area of each unit, the macros, the worst setup slack of each
 path group, the ten worst paths and the worst setup slack into each unit. The worst path into each unit is in
-``unit_paths.rpt`` next to it.
+``unit_paths.rpt`` next to it. Pass the top's parameters in ``TOP_PARAMS``, which the report also reads to know which
+units the build must hold (``rsc_acs_radix4`` and the dual-port macro at ``STEPS`` = 2 only).
+
+The engine loops have path groups of their own, each with the paths from any flop into the flops of one unit:
+``metric_acs`` (the SOVA metric manager with its add-compare-select), ``htu`` and ``rtu`` (the register exchange),
+``output_calc`` and ``map_recursion`` (the acquisition, forward and backward recursions of the max-log-MAP engine). The
+report gives the worst path of each with its logic levels, and it fails the whole design when a group has no paths.
+
+Every script reads the single-port macro views from the platform and the dual-port macro views
+(``RM_IHPSG13_2P_1024x16_c2_bm_bist``) from the PDK, as ``syn/config.mk`` does, through ``syn/macro_views.tcl``. The
+PDK's liberty files of the dual-port macro give ``max_capacitance`` in pF already, so ``syn/sta.tcl`` reads them as
+they are.
+
+You can synthesize and time one engine before the whole build from its layout top, whose file in ``syn/units/`` the
+target adds to the file list. For example ``make synth BUILD=large TOP=rsc_siso_engine_pnr TOP_PARAMS="STEPS=2"
+OUT=build_siso`` maps the SOVA engine at two steps a clock, and ``TOP=rsc_map_engine_pnr`` the max-log-MAP engine. The
+report then lists the units that the top holds and leaves out the units of ``rsc_top``.
 
 Both builds meet timing with no failing path. The small build of this tree (``make synth BUILD=small``) has 5.136 ns
 of worst setup slack, 505,845 cells and 22 macros, and the large build (``make synth BUILD=large``) has 6.486 ns, 1,739,648 cells and 66 macros. In both the closest

@@ -9,15 +9,21 @@ import sys
 
 MACRO_PREFIX = "RM_IHPSG13_"
 
-# Units of the report, each a module (counted once) or a list of instances of the top
+# Units of the report, each a module (counted once) or a list of instances of the top. A module
+# that synthesis kept in several variants (rsc_map_recursion_v1) gets one row a variant. The
+# last field names the STEPS values that have the module.
 ENGINE_UNITS = [
-    ("SISO engine, one of S", "rsc_siso_engine"),
-    ("  metric manager", "rsc_metric_manager"),
-    ("  hard decision traceback (HTU)", "rsc_htu"),
-    ("  reliability update (RTU)", "rsc_rtu"),
-    ("  output calculation", "rsc_output_calc"),
-    ("max-log-MAP engine, one of S", "rsc_map_engine"),
-    ("  LLR stage", "rsc_map_llr"),
+    ("SISO engine, one of S", "rsc_siso_engine", (1, 2)),
+    ("  metric manager", "rsc_metric_manager", (1, 2)),
+    ("    radix-4 ACS, one a state", "rsc_acs_radix4", (2,)),
+    ("  hard decision traceback (HTU)", "rsc_htu", (1, 2)),
+    ("  reliability update (RTU)", "rsc_rtu", (1, 2)),
+    ("  output calculation", "rsc_output_calc", (1, 2)),
+    ("max-log-MAP engine, one of S", "rsc_map_engine", (1, 2)),
+    ("  recursion", "rsc_map_recursion", (1, 2)),
+    ("  LLR stage", "rsc_map_llr", (1, 2)),
+    ("  buffer", "rsc_map_buffer", (1, 2)),
+    ("extrinsic array", "rsc_ext_mem", (1, 2)),
 ]
 TOP_UNITS = [
     ("decoder, all engines", ["u_decoder"]),
@@ -28,6 +34,14 @@ TOP_UNITS = [
     ("encoder", ["u_encoder"]),
 ]
 GROUPS = ["clk", "macro_read", "macro_write", "in2reg", "reg2out", "in2out"]
+# Groups of the engine loops, by the unit that holds the endpoint
+LOOP_GROUPS = [
+    ("metric_acs", "SISO metric manager, add-compare-select"),
+    ("htu", "SISO hard decision traceback"),
+    ("rtu", "SISO reliability update"),
+    ("output_calc", "SISO output calculation"),
+    ("map_recursion", "max-log-MAP recursions"),
+]
 WORST_PATHS = 10
 
 
@@ -55,6 +69,13 @@ class Figures:
         self.area += other.area
         self.macros += other.macros
         self.macro_area += other.macro_area
+
+
+def module_variants(stats, module):
+    if "\\" + module in stats:
+        return [module]
+    pattern = re.compile(r"\\" + re.escape(module) + r"_v[0-9]+$")
+    return sorted((key[1:] for key in stats if pattern.match(key)), key=lambda name: int(name.rsplit("_v", 1)[1]))
 
 
 def module_figures(stats, module):
@@ -108,8 +129,25 @@ def parse_paths(text):
             "group": group.group(1),
             "type": kind.group(1),
             "slack": float(slack.group(1)),
+            "levels": logic_levels(block),
         })
     return paths
+
+
+def logic_levels(block):
+    # Count the cells between the launching and the capturing cell
+    start = re.match(r"Startpoint: (\S+)", block).group(1)
+    end = re.search(r"^Endpoint: (\S+)", block, re.MULTILINE).group(1)
+    arrival = block.split("data arrival time", 1)[0]
+    cells = []
+    for instance, cell in re.findall(r"^\s.*\s(\S+)/\S+ \((\S+)\)$", arrival, re.MULTILINE):
+        if cell != "net" and (not cells or cells[-1] != instance):
+            cells.append(instance)
+    if cells and cells[0] == start:
+        cells.pop(0)
+    if cells and cells[-1] == end:
+        cells.pop()
+    return len(cells)
 
 
 def unit_of(pin):
@@ -131,7 +169,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True)
     parser.add_argument("--top", default="rsc_top")
+    parser.add_argument("--params", default="", help="parameters of the top, such as S=8 STEPS=2")
     args = parser.parse_args()
+    params = dict(item.split("=", 1) for item in args.params.split() if "=" in item)
+    steps = int(params.get("STEPS", "1"))
+    whole = args.top == "rsc_top"
 
     # Area
     print(f"synth_report: reading {args.dir}")
@@ -145,10 +187,18 @@ def main():
     if "End of script." not in yosys_log:
         fail("yosys.log is cut")
 
+    # A stand-in top lists the units it holds, the whole design every unit of its STEPS
     rows = []
-    for label, module in ENGINE_UNITS:
-        rows.append((label, module, module_figures(stats, module)))
-    for label, names in TOP_UNITS:
+    for label, module, unit_steps in ENGINE_UNITS:
+        variants = module_variants(stats, module)
+        if not variants and whole and steps in unit_steps:
+            fail(f"area.json has no module {module}")
+        if variants and steps not in unit_steps:
+            fail(f"area.json has module {module}, which STEPS = {steps} does not use")
+        for variant in variants:
+            name = label if len(variants) == 1 else f"{label}, {variant.rsplit('_', 1)[1]}"
+            rows.append((name, variant, module_figures(stats, variant)))
+    for label, names in TOP_UNITS if whole else []:
         figures = Figures()
         modules = []
         for name in names:
@@ -160,14 +210,26 @@ def main():
     total = module_figures(stats, args.top)
     rows.append(("whole design", args.top, total))
 
-    engines = sum(1 for cell in netlist.split() if cell == "rsc_siso_engine")
+    words = netlist.split()
+    engines = sum(1 for cell in words if cell == "rsc_siso_engine")
+    map_engines = sum(1 for cell in words if cell == "rsc_map_engine")
     print()
     print(f"{'unit':34} {'module':40} {'cells':>10} {'area um2':>12} {'macros':>7} "
           f"{'macro um2':>12}")
     for label, module, figures in rows:
         print(f"{label:34} {module[:40]:40} {figures.cells:>10,} {figures.area:>12,.0f} "
               f"{figures.macros:>7} {figures.macro_area:>12,.0f}")
-    print(f"SISO engine instances in the netlist: {engines}")
+    print(f"SISO engine instances in the netlist: {engines}, max-log-MAP engine instances: {map_engines}")
+    macro_counts = {}
+    for cell in re.findall(r"^\s+\\?(" + MACRO_PREFIX + r"\S+)\s", netlist, re.MULTILINE):
+        macro_counts[cell] = macro_counts.get(cell, 0) + 1
+    print("macro instances in the netlist modules, each module counted once: " +
+          (", ".join(f"{count} {cell}" for cell, count in sorted(macro_counts.items())) or "none"))
+    dual_port = any("_2P_" in cell for cell in macro_counts)
+    if whole and steps == 2 and not dual_port:
+        fail("no dual-port macro in the netlist at STEPS = 2")
+    if steps == 1 and dual_port:
+        fail("dual-port macro in the netlist at STEPS = 1")
     print(f"total area, cells and macros: {(total.area + total.macro_area) / 1e6:.3f} mm2")
 
     # Timing
@@ -204,8 +266,26 @@ def main():
         slacks = [p["slack"] for p in setup if p["group"] == group]
         shown = f"{min(slacks):.3f}" if slacks else "no paths"
         print(f"{group:12} {shown:>22}")
-    for group in sorted({p["group"] for p in setup} - set(GROUPS)):
+    loop_names = [name for name, _ in LOOP_GROUPS]
+    for group in sorted({p["group"] for p in setup} - set(GROUPS) - set(loop_names)):
         fail(f"unexpected path group {group}")
+
+    # Engine loops, each group's worst path
+    print()
+    print("engine loops, flop to flop paths into the unit, worst setup path of each group")
+    print(f"{'path group':14} {'slack ns':>9} {'levels':>7}  startpoint -> endpoint")
+    for group, label in LOOP_GROUPS:
+        endpoints_match = re.search(r"^group " + group + r" endpoints (\d+)$", timing, re.MULTILINE)
+        if not endpoints_match:
+            fail(f"timing.rpt does not say how many endpoints group {group} has")
+        paths = [p for p in setup if p["group"] == group]
+        if int(endpoints_match.group(1)) == 0 or not paths:
+            if whole:
+                fail(f"no {label} paths (group {group})")
+            print(f"{group:14} {'no paths':>9}")
+            continue
+        worst = min(paths, key=lambda p: p["slack"])
+        print(f"{group:14} {worst['slack']:>9.3f} {worst['levels']:>7}  {worst['start']} -> {worst['end']}")
 
     print()
     print(f"{WORST_PATHS} worst setup paths")

@@ -5,7 +5,8 @@ yosys -import
 set top $::env(ELAB_TOP)
 
 # Macros are black boxes from their liberty views
-foreach lib [glob $::env(PLATFORM_DIR)/lib/RM_IHPSG13_1P_*_typ_1p20V_25C.lib] {
+source [file dirname [info script]]/macro_views.tcl
+foreach lib [macro_views lib typ_1p20V_25C] {
   read_liberty -lib $lib
 }
 

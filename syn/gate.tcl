@@ -8,7 +8,8 @@ set netlist $::env(GATE_NETLIST)
 set out $::env(GATE_OUT)
 set cells ${top}_cells
 set stdcell_lib $::env(PLATFORM_DIR)/lib/sg13g2_stdcell_typ_1p20V_25C.lib
-set macro_libs [glob $::env(PLATFORM_DIR)/lib/RM_IHPSG13_1P_*_typ_1p20V_25C.lib]
+source [file dirname [info script]]/macro_views.tcl
+set macro_libs [macro_views lib typ_1p20V_25C]
 
 # Rename the synthesized top so that a wrapper can take its name
 foreach lib [concat $stdcell_lib $macro_libs] {

@@ -5,21 +5,27 @@ set out $::env(SYNTH_OUT)
 set platform $::env(PLATFORM_DIR)
 
 # Read the cell and macro views
-# The macro liberty files give max_capacitance in farads under a pF unit, which the resizer
-# rejects as zero. Copies with the value in pF are read instead, as in the flow config.
+# The platform's macro liberty files give max_capacitance in farads under a pF unit, which the
+# resizer rejects as zero. Copies with the value in pF are read instead, as in the flow config.
+# The PDK's dual-port views give it in pF and are read as they are.
+source [file dirname [info script]]/macro_views.tcl
 read_lef $platform/lef/sg13g2_tech.lef
 read_lef $platform/lef/sg13g2_stdcell.lef
-foreach lef [glob $platform/lef/RM_IHPSG13_1P_*.lef] {
+foreach lef [macro_views lef] {
   read_lef $lef
 }
 read_liberty $platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 file mkdir $out/sram_lib
-foreach lib [glob $platform/lib/RM_IHPSG13_1P_*_slow_1p08V_125C.lib] {
+foreach lib [macro_views lib slow_1p08V_125C] {
   set handle [open $lib]
   set text [read $handle]
   close $handle
   if {[regsub -all {max_capacitance\s*:\s*"6.4e-14"} $text {max_capacitance : 0.064} text] == 0} {
-    error "no max_capacitance of 6.4e-14 in $lib"
+    if {![regexp {max_capacitance\s*:\s*0.064\s*;} $text]} {
+      error "no max_capacitance of 6.4e-14 or 0.064 in $lib"
+    }
+    read_liberty $lib
+    continue
   }
   set copy $out/sram_lib/[file tail $lib]
   set handle [open $copy w]
@@ -48,23 +54,70 @@ puts "repair done"
 
 # Path groups, each path in one group
 # Paths that start at a macro get their own group, because macro read data arrives late and must
-# be registered before any further logic.
+# be registered before any further logic. The macros count as registers in STA, so their pins are
+# kept out of the register groups.
 set macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
-set macro_inputs {}
-foreach pin [get_pins -of_objects $macros -filter "direction == input"] {
-  if {![regexp {/(A_DLY|A_BIST_\w+)$} [get_full_name $pin]]} {
-    lappend macro_inputs $pin
-  }
+set macro_names [dict create]
+foreach macro $macros {
+  dict set macro_names [get_full_name $macro] 1
 }
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set register_clocks [all_registers -clock_pins]
-set register_data [all_registers -data_pins]
-group_path -name macro_read -from $macros
-group_path -name macro_write -from [concat $data_inputs $register_clocks] -to $macro_inputs
+set flop_clocks {}
+foreach pin $register_clocks {
+  if {![dict exists $macro_names [file dirname [get_full_name $pin]]]} {
+    lappend flop_clocks $pin
+  }
+}
+set flop_data {}
+foreach pin [all_registers -data_pins] {
+  if {![dict exists $macro_names [file dirname [get_full_name $pin]]]} {
+    lappend flop_data $pin
+  }
+}
+if {[llength $macros] > 0} {
+  set macro_inputs {}
+  foreach pin [get_pins -of_objects $macros -filter "direction == input"] {
+    if {![regexp {/[AB]_(DLY|BIST_\w+)(\[[0-9]+\])?$} [get_full_name $pin]]} {
+      lappend macro_inputs $pin
+    }
+  }
+  group_path -name macro_read -from $macros
+  group_path -name macro_write -from [concat $data_inputs $register_clocks] -to $macro_inputs
+}
 group_path -name in2out -from $data_inputs -to [all_outputs]
-group_path -name in2reg -from $data_inputs -to $register_data
-group_path -name reg2out -from $register_clocks -to [all_outputs]
+group_path -name in2reg -from $data_inputs -to $flop_data
+group_path -name reg2out -from $flop_clocks -to [all_outputs]
 puts "macro instances [llength $macros]"
+
+# Group the engine loops by the unit that holds the endpoint
+# A group takes the flop to flop paths into its unit's flops, so that the add-compare-select
+# loops, the register exchange and the output calculation each get their own worst paths.
+set loop_units {
+  metric_acs {/u_metric_manager/}
+  htu {/u_htu/}
+  rtu {/u_rtu/}
+  output_calc {/u_output_calc/}
+  map_recursion {/u_(acquire|forward|backward)/}
+}
+set unit_data [dict create]
+foreach pin $flop_data {
+  set name /[get_full_name $pin]
+  foreach {group pattern} $loop_units {
+    if {[regexp $pattern $name]} {
+      dict lappend unit_data $group $pin
+      break
+    }
+  }
+}
+foreach {group pattern} $loop_units {
+  if {[dict exists $unit_data $group]} {
+    group_path -name $group -from $flop_clocks -to [dict get $unit_data $group]
+    puts "group $group endpoints [llength [dict get $unit_data $group]]"
+  } else {
+    puts "group $group endpoints 0"
+  }
+}
 
 # Summary
 puts "worst setup slack [format %.3f [sta::worst_slack -max]] ns"

@@ -7,7 +7,8 @@ set out $::env(SYNTH_OUT)
 set stdcell_lib $::env(PLATFORM_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 set clock_period_ps 15625
 
-set macro_libs [glob $::env(PLATFORM_DIR)/lib/RM_IHPSG13_1P_*_slow_1p08V_125C.lib]
+source [file dirname [info script]]/macro_views.tcl
+set macro_libs [macro_views lib slow_1p08V_125C]
 
 # Read the cell and macro views as black boxes
 proc read_cell_views {} {
