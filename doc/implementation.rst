@@ -212,7 +212,8 @@ subtraction is deferred to the next clock, where it joins the clip limits of ``r
 sits on the loop. The minima of the next clock are found beside the loop from the smallest edge cost out of every
 state. A clock with one step, or whose second step starts a window, takes one step in the loop. The side results of the
 first step of a pair (its decisions, differences and best state) come from a row of ``rsc_acs`` beside the loop,
-which starts from the stored metrics. ``rsc_metric_radix4_chk`` checks each of these subtractions in ``rsc_metric_tb``.
+which starts from the stored metrics. ``rsc_metric_radix4_chk``, bound to every metric manager, checks each of these
+subtractions.
 
 The hard decision and reliability exchanges apply the updates of a clock in step order, each on the rows that the
 previous one left. The exit column that the first update pushes out is registered beside the rows, so the output

@@ -83,12 +83,12 @@ Two steps a clock
      - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
        minutes and were stopped. Normalization at two steps rests on the bound assertions of ``rsc_metric_radix4_chk``
        and of the recursion's checker in simulation. The interleaver's two-step proofs run in ``make formal``.
-   * - A merged write of two steps to one extrinsic word is not checked for overlapping lane masks.
-     - ``rsc_ext_mem`` merges a same-word pair into one port A write with both lane masks, and the second step wins a
-       lane that both would write. The schedule never writes one lane twice in a clock, but no assertion checks it.
-   * - The simulation model of the dual-port macro clocks both ports from ``A_CLK``.
-     - Every instance drives both port clocks from ``clk``. A design that clocked the ports apart would not be
-       modelled.
+   * - No datapath test at two steps a clock makes a merged write of two steps to one ``E_i2o`` word.
+     - ``rsc_dp_tb`` counts the same-word ``E_i2o`` write pairs, and every ``dp_*_steps2`` test reported none
+       (``make test BUILD=large SEED=1``). ``a_merged_lanes_apart`` of ``rsc_ext_mem_chk`` therefore sees merged pairs
+       only in ``ram_dual``, where the testbench makes them, and in the inner-order ``E_o2i`` writes of the first
+       inner half of a general code. Whether the inner schedule can make such an ``E_i2o`` pair at all was not
+       worked out.
    * - A max-log-MAP result of a step that came alone in the middle of a stream leaves in the slot counted from the
        stream's first step, not in the slot of its step.
      - Only the outer half has such single steps (gearbox bubbles), and ``rsc_out_gearbox`` packs results in step

@@ -526,37 +526,85 @@ takes one step a clock and cannot meet the frame time.
 Checks at two steps a clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The checkers below hold the assertions that matter at two steps a clock. Those that need a second port or a second
-step elaborate only at ``STEPS`` = 2, so no test of ``rsc_tb_top`` runs them at present.
+The bound checkers listed in ``dv/chk.f`` are compiled into every testbench and take ``STEPS`` from the unit they are
+bound to. Those that need a second port or a second step elaborate only at ``STEPS`` = 2, so they run in the tests of
+the large build and in the unit tests registered with ``-GSTEPS=2``. The table gives the properties that check each
+rule of the memories and engines at two steps a clock.
 
 ==============================  ======================================================================================
-Checker                         Two-step checks
+Rule                            Properties
 ==============================  ======================================================================================
-``rsc_ram_chk``                 every port's request, address, mask and parity checks, and on a dual-port RAM that the
-                                two ports never both write one word and never read and write one word in the same
-                                clock, because the macros have no conflict handling
-``rsc_llr_store_chk``           per read port, that the offset stays inside the frame written and that data leaves two
-                                clocks after the request, and that every symbol read on either port was written by the
-                                frame
-``rsc_metric_radix4_chk``       in ``rsc_metric_tb`` only: the kept minimum against the stored metrics, the loop's and
-                                the deferred subtraction against state 0, and at two steps the first step's
-                                subtraction, no path below the subtracted minima and every path difference kept
-``rsc_map_engine_chk``          per slot, no LLR of -32 and no step taken without its valid, so a single step may sit
-                                in either slot. The stream is followed the earlier step of a clock first, results must
-                                leave in step order and in the slot of their step, and the flags of each backward step
-                                are checked by its place in the group
-``rsc_map_recursion_fchk``      ``a_single_steps``: after every clock of a recursion each active metric equals the
-                                result of taking the clock's steps one at a time, which at two steps compares the
-                                radix-4 loop with two single steps
-``rsc_decoder_chk``             cover points for two writes to one word of a bank in one clock, which ``rsc_ext_mem``
-                                merges: ``c_i2o_merged_write`` for ``E_i2o`` in an inner half and
-                                ``c_ord_merged_write`` for the inner-order ``E_o2i`` writes of the first inner half of
-                                a general code. ``a_outer_words_differ`` asserts that the two outer results of a lane
-                                never fill one word
-``rsc_qpp_gen_fchk``            ``a_offsets_apart``: the two steps of a clock never share an offset
+At most one access per port of  ``rsc_decoder_chk``: ``a_o2i_one_access`` and ``a_i2o_one_access`` allow one user per
+every bank per clock            bank and port of ``E_o2i`` and ``E_i2o``, and ``a_dec_one_access`` keeps a decision
+                                read off a bank that is written. ``rsc_llr_store_chk``: ``a_never_shared`` keeps the
+                                frame write (port A of one bank) and the reads (one port each) in different buffers.
+                                ``rsc_qpp_gen_chk`` (``a_banks_distinct``) and ``rsc_inner_pass_chk``
+                                (``a_pass_one_write_per_bank``) give every lane of a step its own bank. A RAM port
+                                carries one request a clock by construction, and ``rsc_ext_mem`` moves a merged pair
+                                onto port A alone
+Never two writes to one word    ``rsc_ram_chk`` on every dual-port ``rsc_ram``: the two ports never both write one
+from both ports                 word, and never read and write one word, in a clock. ``rsc_ext_mem_chk``:
+                                ``a_merged_lanes_apart`` asserts that the two writes of a merged pair have disjoint
+                                lane masks, so the merge loses no value. ``rsc_decoder_chk``: ``a_outer_words_differ``
+Normalization keeps every       ``rsc_metric_radix4_chk``, bound to every metric manager: ``a_minimum_kept``,
+metric difference in the        ``a_loop_difference``, ``a_stored_difference``, ``a_first_difference``,
+radix-4 loops                   ``a_path_borrow`` and ``a_path_difference``. ``rsc_metric_manager_chk``:
+                                ``a_difference_kept`` and ``a_no_borrow``. ``rsc_map_recursion_fchk``, bound to every
+                                max-log-MAP recursion: ``a_difference_kept`` and ``a_no_borrow`` per step, and
+                                ``a_single_steps``, which compares each clock with its steps taken one at a time
+Results in step order           ``rsc_siso_chk``: ``a_result_order`` per slot against a queue of the expected results,
+                                and at ``STEPS`` = 2 the timing check of every result. ``rsc_map_engine_chk``:
+                                ``a_result_order`` and ``a_result_timing``. ``rsc_out_gearbox_chk``:
+                                ``a_value_order`` (every owned extrinsic lands at its place in step order),
+                                ``a_word_order`` (words in order, port A first) and ``a_decision_order`` (every
+                                info-bit decision at its bit of its word)
+No step taken on a clock whose  ``rsc_siso_chk``: ``a_step_taken``, the exchange steps per slot equal the valids
+step valid is low               three clocks before. ``rsc_metric_radix4_chk``: ``a_hold_without_step`` (the stored
+                                metrics hold on a clock without a valid step) and ``a_pair_with_both_valid`` (the loop
+                                takes two steps only when both steps are valid and the second starts no window).
+                                ``rsc_map_engine_chk``: ``a_take_valid``, ``a_stream_length`` and
+                                ``a_recursion_on_advance``. ``rsc_map_recursion_fchk``: ``a_single_steps``
 ==============================  ======================================================================================
 
-The merged-write cover points sit in a checker and not under ``dv/cover``, so ``make coverage`` does not count them.
+A checker that reads one result a clock at ``STEPS`` = 1 checks each slot at ``STEPS`` = 2 in slot order, the lower
+slot first. ``rsc_siso_chk`` also checks at ``STEPS`` = 2 that every result leaves 22 clocks after its step in its
+step's slot where the results before it leave room. ``rsc_map_engine_chk`` checks the flags of each backward step by
+its place in its group. ``rsc_qpp_gen_fchk`` (``a_offsets_apart``) asserts that the two steps of a clock never share
+an offset.
+
+The cover points ``c_i2o_merged_write`` and ``c_ord_merged_write`` of ``rsc_decoder_chk`` count the merged writes of
+``E_i2o`` in an inner half and of the inner-order ``E_o2i`` writes of a general code. They sit in a checker and not
+under ``dv/cover``, so ``make coverage`` does not count them.
+
+Each property added for two steps a clock was seen to fail on a copy of the design with one planted fault, with
+``make test BUILD=large SEED=1`` and the test below. The copies are kept outside the repository.
+
+=======================================================  ========================  ============================
+Fault in the copy                                        Test                      Property that failed
+=======================================================  ========================  ============================
+``rsc_inner_sched``: the second step of an inner-order   ``dp_gen4_k64_r12``       ``a_merged_lanes_apart``
+``E_o2i`` write writes both lanes
+``rsc_metric_manager``: a clock with one valid step      ``siso_smoke``            ``a_pair_with_both_valid``
+takes two steps in the loop
+``rsc_metric_manager``: the loop registers load on       ``metric_random``         ``a_hold_without_step``
+every clock
+``rsc_siso_engine``: the tags of the two result slots    ``siso_smoke``            ``a_result_order``
+swapped
+``rsc_siso_engine``: no result delivered                 ``siso_smoke``            ``a_order_room``
+``rsc_out_gearbox``: the values of a clock packed in     ``outer_k64_r12``         ``a_value_order``
+reverse slot order
+``rsc_out_gearbox``: the words of the two ports swapped  ``outer_k64_r12``         ``a_word_order`` and
+                                                                                   ``a_value_order``
+``rsc_out_gearbox``: the decisions of a clock in         ``outer_k64_r12``         ``a_decision_order``
+reverse slot order
+``rsc_ram_cell``: ``B_CLK`` of the dual-port macro tied  ``ram_dual``              read data of port B
+low
+=======================================================  ========================  ============================
+
+The simulation model of the dual-port 1024x16 macro takes port A on ``A_CLK`` and port B on ``B_CLK``, and every
+instance drives both from ``clk``. A write pair to one word in the same time step corrupts the word, and a read of a
+word that the other port writes returns its old contents inverted, so a missed conflict shows as wrong data as well as
+a failed ``rsc_ram_chk`` assertion.
 
 Fault injection
 ---------------

@@ -2,6 +2,7 @@ rtl/rsc_ram_chk.sv
 dv/ctrl/rsc_axi_mgr_chk.sv
 dv/ctrl/rsc_job_engine_chk.sv
 dv/dp/rsc_decoder_chk.sv
+dv/dp/rsc_ext_mem_chk.sv
 dv/dp/rsc_out_gearbox_chk.sv
 dv/dp/rsc_outer_gearbox_chk.sv
 dv/dp/rsc_qpp_gen_chk.sv

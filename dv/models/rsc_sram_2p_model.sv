@@ -55,8 +55,14 @@ module rsc_sram_2p_model #(
   // The BIST ports are never driven by the design, so the model rejects them instead of muxing
   // two more clocks
   always @(posedge A_CLK) begin
-    if (A_BIST_EN !== 1'b0 || B_BIST_EN !== 1'b0) begin
-      $error("%m: A_BIST_EN and B_BIST_EN must stay low");
+    if (A_BIST_EN !== 1'b0) begin
+      $error("%m: A_BIST_EN must stay low");
+    end
+  end
+
+  always @(posedge B_CLK) begin
+    if (B_BIST_EN !== 1'b0) begin
+      $error("%m: B_BIST_EN must stay low");
     end
   end
 
@@ -70,37 +76,60 @@ module rsc_sram_2p_model #(
   always_comb a_merged = (memory[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
   always_comb b_merged = (memory[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
 
-  // Write both ports on the one clock that drives them both. The macro has no conflict handling,
-  // so a write pair to one word leaves every bit of it inverted from what port B alone would
-  // write, and a read of a word written on the other port returns its old contents inverted.
-  always @(posedge A_CLK) begin
+  // Take each port on its own clock. The macro has no conflict handling, so a write pair to one
+  // word leaves every bit of it inverted from what port B alone would write, and a read of a word
+  // written on the other port returns its old contents inverted.
+  /* verilator lint_off PROCASSINIT */
+  longint a_edge = -1;
+  longint b_edge = -1;
+  /* verilator lint_on PROCASSINIT */
+
+  // Corrupt the word of a same-word pair. Only the port whose clock comes second in a time step
+  // sees both edges, and its assignments come last, so they win over the plain ones.
+  task automatic collide();
     if (a_write && b_write && same_word) begin
       memory[A_ADDR] <= ~((memory[A_ADDR] & ~A_BM & ~B_BM) | (A_DIN & A_BM & ~B_BM) |
                           (B_DIN & B_BM));
-    end else begin
-      if (a_write) begin
-        memory[A_ADDR] <= a_merged;
-      end
-      if (b_write) begin
-        memory[B_ADDR] <= b_merged;
-      end
     end
+    if (a_read && b_write && same_word) begin
+      a_dout_q <= ~memory[A_ADDR];
+    end
+    if (b_read && a_write && same_word) begin
+      b_dout_q <= ~memory[B_ADDR];
+    end
+  endtask
 
-    if (a_read) begin
-      if (b_write && same_word) begin
-        a_dout_q <= ~memory[A_ADDR];
-      end else begin
-        a_dout_q <= a_write ? a_merged : memory[A_ADDR];
-      end
+  // Note the time of each edge at once, so the other port's process can see it in the same time
+  // step
+  /* verilator lint_off MULTIDRIVEN */
+  /* verilator lint_off BLKSEQ */
+  always @(posedge A_CLK) begin
+    a_edge = $time;
+    if (a_write) begin
+      memory[A_ADDR] <= a_merged;
     end
-    if (b_read) begin
-      if (a_write && same_word) begin
-        b_dout_q <= ~memory[B_ADDR];
-      end else begin
-        b_dout_q <= b_write ? b_merged : memory[B_ADDR];
-      end
+    if (a_read) begin
+      a_dout_q <= a_write ? a_merged : memory[A_ADDR];
+    end
+    if (b_edge == a_edge) begin
+      collide();
     end
   end
+
+  always @(posedge B_CLK) begin
+    b_edge = $time;
+    if (b_write) begin
+      memory[B_ADDR] <= b_merged;
+    end
+    if (b_read) begin
+      b_dout_q <= b_write ? b_merged : memory[B_ADDR];
+    end
+    if (a_edge == b_edge) begin
+      collide();
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+  /* verilator lint_on MULTIDRIVEN */
 
   assign A_DOUT = a_dout_q;
   assign B_DOUT = b_dout_q;
@@ -115,11 +144,10 @@ module rsc_sram_2p_model #(
     memory[address][position] = ~memory[address][position];
   endtask
 
-  // Tie-offs the model does not use. Both ports run on one clock in this design, so B_CLK is
-  // left unused as well.
+  // Tie-offs the model does not use
   logic unused_pins;
   assign unused_pins = ^{A_DLY, A_BIST_CLK, A_BIST_MEN, A_BIST_WEN, A_BIST_REN, A_BIST_ADDR,
-                         A_BIST_DIN, A_BIST_BM, B_CLK, B_DLY, B_BIST_CLK, B_BIST_MEN, B_BIST_WEN,
+                         A_BIST_DIN, A_BIST_BM, B_DLY, B_BIST_CLK, B_BIST_MEN, B_BIST_WEN,
                          B_BIST_REN, B_BIST_ADDR, B_BIST_DIN, B_BIST_BM};
 
 endmodule

@@ -221,6 +221,66 @@ module rsc_siso_chk
     end
   end
 
+  // Queue the expected results and check that they leave in step order, the lower slot of a
+  // clock first
+  localparam int unsigned ORDER_DEPTH = 64;
+  localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
+
+  tag_t order_tag[ORDER_DEPTH];
+  logic [ORDER_W:0] order_head;
+  logic [ORDER_W:0] order_tail;
+  logic [STEPS:0][ORDER_W:0] order_index;
+  logic [STEPS:0][ORDER_W:0] push_index;
+
+  always_comb begin
+    order_index[0] = order_head;
+    push_index[0]  = order_tail;
+    for (int s = 0; s < STEPS; s++) begin
+      order_index[s+1] = order_index[s] + (ORDER_W + 1)'(out_valid[s]);
+      push_index[s+1]  = push_index[s] + (ORDER_W + 1)'(expect_valid[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_head <= '0;
+      order_tail <= '0;
+    end else begin
+      order_head <= order_index[STEPS];
+      order_tail <= push_index[STEPS];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < STEPS; s++) begin
+      if (expect_valid[s]) begin
+        order_tag[push_index[s][ORDER_W-1:0]] <= expect_tag[s];
+      end
+    end
+  end
+
+  logic [ORDER_W:0] owed;
+
+  assign owed = order_tail - order_head;
+
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(owed) <= ORDER_DEPTH)
+  else $error("more than %0d results owed", ORDER_DEPTH);
+
+  for (genvar s = 0; s < STEPS; s++) begin : g_order
+    a_result_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid[s] |-> order_index[s] != order_tail &&
+        out_tag[s] == order_tag[order_index[s][ORDER_W-1:0]])
+    else
+      $error(
+          "result %0d tag %0h where %0h was next in step order",
+          s,
+          out_tag[s],
+          order_tag[order_index[s][ORDER_W-1:0]]
+      );
+  end
+
   if (STEPS == 1) begin : g_read_order
     a_delivery :
     assert property (@(posedge clk) disable iff (!rst_n) out_valid == expect_line[LATENCY-1])
