@@ -556,7 +556,8 @@ Checker                         Two-step checks
 ``rsc_qpp_gen_fchk``            ``a_offsets_apart``: the two steps of a clock never share an offset
 ==============================  ======================================================================================
 
-The merged-write cover points sit in a checker and not under ``dv/cover``, so ``make coverage`` does not count them.
+These merged-write cover points sit in a checker and not under ``dv/cover``, so ``make coverage`` does not count them.
+It counts the merge through ``rsc_ext_mem_cov`` instead, for both arrays together.
 
 Fault injection
 ---------------
@@ -667,20 +668,40 @@ Cover module                            Points
 ``rsc_sync_fsm_cov``                    every state transition, reacquisition after a loss, the flywheel, slip, loss
                                         and inversion events, a slip of 1 to 7 symbols either way
 ``rsc_llr_store_cov``                   a marker held while the store waits for a free buffer (the ping-pong swap)
-``rsc_inner_sched_cov``                 a segment whose owned channel values are all erasures
-``rsc_metric_manager_cov``              a zero-difference tie after the first step of a window
-``rsc_siso_engine_cov``                 both reliability rules, ``nu`` from 1 to 4 for the inner and the outer code
+``rsc_inner_sched_cov``                 a segment whose owned channel values are all erasures, and at two steps a
+                                        clock a lane's known start and its stream end on either step and a lane's
+                                        stream of odd length
+``rsc_outer_reader_cov``                at two steps a clock, a read cut short at a bank crossing
+``rsc_outer_gearbox_cov``               at two steps a clock, a first step left alone in mid-stream by a bubble,
+                                        the stream end on either step and a stream of odd length
+``rsc_ext_mem_cov``                     at two steps a clock, two writes of the two steps to one word merged into
+                                        one port A write, and such a write with both lane masks
+``rsc_metric_manager_cov``              a zero-difference tie after the first step of a window, and at two steps a
+                                        clock a tie at the first and at the second step of a pair
+``rsc_siso_engine_cov``                 both reliability rules, ``nu`` from 1 to 4 for the inner and the outer code,
+                                        and at two steps a clock first-only and full clocks in both halves and
+                                        second-only clocks in the inner half
 ``rsc_map_engine_cov``                  a last window of 1, of 2 to 31 and of 32 steps, a bubble in mid-period
                                         while only the acquisition, the acquisition and the forward recursion, or
                                         all three recursions run, the backward recursion starting from the
                                         terminated end (state 0) and from the open end (equal metrics), an
                                         acquisition starting from the stream's end and from equal metrics, a kill
-                                        and a new first step while the engine drains a stream
+                                        and a new first step while the engine drains a stream, and at two steps a
+                                        clock first-only and full clocks, second-only clocks at a known start, in
+                                        mid-stream and at the end, a pair straddling a window boundary, a stream
+                                        ending on the first step of a pair and a zero-difference LLR at the first
+                                        and at the second step of a pair
 ``rsc_map_llr_cov``                     a zero-difference LLR
 ======================================  ==========================================================================
 
 The max-log-MAP points are hit by the tests of ``rsc_map_tb``. The decoder's two algorithm switch points are left to
 ``top_map_alg_switch``, which commits the slot's algorithm back and forth between decode jobs.
+
+The points of two steps a clock sit in ``g_steps`` blocks that only ``STEPS`` = 2 elaborates, so
+``dv/coverage/cover_points.tsv`` names the large build for them. The outer gearbox emits the second step of a clock
+only behind the first, so a single step of the outer half is always a first step and the SOVA engine has no
+second-only point for that half. The max-log-MAP recursions take no decision on a tie, because both candidates give
+the same metric, so the tie points of that engine are placed on the LLR of each step of a pair.
 
 The tests in ``dv/tb/rsc_tb_cover_tests.svh`` exist for points that the other tests leave unhit on one build or both.
 Expected values come from the model and from the Interface specification.

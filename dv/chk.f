@@ -23,6 +23,7 @@ dv/formal/rsc_map_recursion_fchk.sv
 dv/cover/rsc_axi_mgr_cov.sv
 dv/cover/rsc_decoder_cov.sv
 dv/cover/rsc_encoder_cov.sv
+dv/cover/rsc_ext_mem_cov.sv
 dv/cover/rsc_inner_sched_cov.sv
 dv/cover/rsc_iter_ctrl_cov.sv
 dv/cover/rsc_job_engine_cov.sv
@@ -30,5 +31,7 @@ dv/cover/rsc_map_engine_cov.sv
 dv/cover/rsc_map_llr_cov.sv
 dv/cover/rsc_llr_store_cov.sv
 dv/cover/rsc_metric_manager_cov.sv
+dv/cover/rsc_outer_gearbox_cov.sv
+dv/cover/rsc_outer_reader_cov.sv
 dv/cover/rsc_siso_engine_cov.sv
 dv/cover/rsc_sync_fsm_cov.sv

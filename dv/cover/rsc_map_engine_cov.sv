@@ -23,7 +23,11 @@ module rsc_map_engine_cov
     input logic acquire_from_end,
     input logic [STEPS-1:0] backward_valid,
     input logic backward_init,
-    input map_start_e backward_start
+    input map_start_e backward_start,
+    input logic llr_first_valid,
+    input logic llr_last_valid,
+    input logic [2:0][MAP_LLR_W-1:0] llr_first,
+    input logic [2:0][MAP_LLR_W-1:0] llr_last
 );
 
   localparam logic [MAP_OFFSET_W-1:0] OFFSET_LAST = '1;
@@ -102,6 +106,12 @@ module rsc_map_engine_cov
     assign straddle = step_take[0] && step_take[STEPS-1] &&
         step_position[0][MAP_OFFSET_W-1:0] == OFFSET_LAST;
 
+    // First-only and full clocks at the input
+    c_first_only :
+    cover property (@(posedge clk) disable iff (!rst_n) in_valid == 2'b01);
+    c_full :
+    cover property (@(posedge clk) disable iff (!rst_n) in_valid == 2'b11);
+
     // Second-only clocks at a known start, in mid-stream and at the end
     c_second_only_start :
     cover property (@(posedge clk) disable iff (!rst_n) second_only && step_known[STEPS-1]);
@@ -117,6 +127,21 @@ module rsc_map_engine_cov
     c_partial_group :
     cover property (@(posedge clk) disable iff (!rst_n)
       stream_end && int'(end_offset) % STEPS != STEPS - 1);
+
+    // Zero-difference LLR at the first and at the second step of a pair. The recursions take no
+    // decision, because a tie leaves the same metric either way.
+    logic llr_pair;
+    logic tie_first;
+    logic tie_last;
+
+    assign llr_pair  = llr_first_valid && llr_last_valid;
+    assign tie_first = llr_first[0] == '0 || llr_first[1] == '0 || llr_first[2] == '0;
+    assign tie_last  = llr_last[0] == '0 || llr_last[1] == '0 || llr_last[2] == '0;
+
+    c_llr_tie_first :
+    cover property (@(posedge clk) disable iff (!rst_n) llr_pair && tie_first);
+    c_llr_tie_second :
+    cover property (@(posedge clk) disable iff (!rst_n) llr_pair && tie_last);
   end
 
 endmodule
@@ -142,5 +167,9 @@ bind rsc_map_engine rsc_map_engine_cov #(
     .acquire_from_end(acquire_end),
     .backward_valid  (backward_pass.valid),
     .backward_init   (backward_pass.init),
-    .backward_start  (backward_pass.start)
+    .backward_start  (backward_pass.start),
+    .llr_first_valid (g_index[0].u_llr.stage_valid[3]),
+    .llr_last_valid  (g_index[STEPS-1].u_llr.stage_valid[3]),
+    .llr_first       (g_index[0].u_llr.llr),
+    .llr_last        (g_index[STEPS-1].u_llr.llr)
 );

@@ -2,32 +2,50 @@
 
 module rsc_metric_manager_cov
   import rsc_pkg::*;
-(
-    input logic             clk,
-    input logic             rst_n,
-    input logic [ NU_W-1:0] nu,
-    input logic             xchg_step,
-    input logic             xchg_first,
-    input rel_t [M_MAX-1:0] xchg_delta
+#(
+    parameter int unsigned STEPS = 1
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [ NU_W-1:0]            nu,
+    input logic [STEPS-1:0]            xchg_step,
+    input logic [STEPS-1:0]            xchg_first,
+    input rel_t [STEPS-1:0][M_MAX-1:0] xchg_delta
 );
 
-  logic tie;
+  logic [STEPS-1:0] tie;
 
-  // Find a state of the code whose two candidates are equal
+  // Find a state of the code whose two candidates are equal, per step
   always_comb begin
-    tie = 1'b0;
-    for (int q = 0; q < M_MAX; q++) begin
-      if (q < (1 << nu) && xchg_delta[q] == '0) tie = 1'b1;
+    for (int s = 0; s < STEPS; s++) begin
+      tie[s] = 1'b0;
+      for (int q = 0; q < M_MAX; q++) begin
+        if (q < (1 << nu) && xchg_delta[s][q] == '0) tie[s] = 1'b1;
+      end
     end
   end
 
   // Zero-difference tie after the first step of a window
   c_tie :
-  cover property (@(posedge clk) disable iff (!rst_n) xchg_step && !xchg_first && tie);
+  cover property (@(posedge clk) disable iff (!rst_n) |(xchg_step & ~xchg_first & tie));
+
+  // Tie at the first and at the second step of a pair
+  if (STEPS > 1) begin : g_steps
+    logic pair;
+
+    assign pair = xchg_step == '1;
+
+    c_tie_first :
+    cover property (@(posedge clk) disable iff (!rst_n) pair && !xchg_first[0] && tie[0]);
+    c_tie_second :
+    cover property (@(posedge clk) disable iff (!rst_n) pair && !xchg_first[1] && tie[1]);
+  end
 
 endmodule
 
-bind rsc_metric_manager rsc_metric_manager_cov u_rsc_metric_manager_cov (
+bind rsc_metric_manager rsc_metric_manager_cov #(
+    .STEPS(STEPS)
+) u_rsc_metric_manager_cov (
     .clk       (clk),
     .rst_n     (rst_n),
     .nu        (nu),
