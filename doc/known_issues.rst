@@ -69,6 +69,12 @@ Two steps a clock
        general code costs about 65 cycles more an iteration in both algorithms. At 8 iterations it takes 14,519
        (SOVA) and 15,471 (max-log-MAP) cycles, above the budgets of 13,960 and 14,730 but below the 16,456 clocks of a
        frame that ``top_steps_throughput_gen`` and ``top_steps_throughput_map_gen`` assert.
+   * - ``dp_abort`` and ``dp_general_first_iteration`` fail on the large build at two steps a clock.
+     - Both compare every value with the model without a mismatch. ``dp_abort`` aborts at cycle 3,000, which at two
+       steps a clock comes after its job has completed, and the ``+pass_clocks`` check of
+       ``dp_general_first_iteration`` expects the correction pass to write one position of every bank a clock over W
+       clocks, where at two steps it writes two in 1,025 clocks. Both are testbench timing written for one step a
+       clock and are listed in ``dv/tests/known_failures.list`` until their expectations take ``STEPS`` into account.
    * - The cover modules of the metric manager, the SISO engine and the inner schedule are bound with one-step widths.
      - Their ports take one step's signals, so on the large build, which takes two steps a clock, the bind connects
        only part of each step signal. They have not been reviewed at two steps.
