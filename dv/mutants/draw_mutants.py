@@ -82,7 +82,7 @@ def unit_files(pattern="*"):
     for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
         if not name.endswith(".sv") or name == "rsc_pkg.sv":
             continue
-        if not fnmatch.fnmatch(name, pattern):
+        if not any(fnmatch.fnmatch(name, part) for part in pattern.split(",")):
             continue
         if name.endswith("_if.sv") or name.endswith("_chk.sv"):
             continue
@@ -167,7 +167,7 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add, half control logic")
     parser.add_argument("--seed", default="rsc-mutants-1")
     parser.add_argument("--files", default="*",
-                        help="draw only from RTL files whose name matches this pattern")
+                        help="draw only from RTL files whose name matches one of these comma-separated patterns")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, write nothing")
     args = parser.parse_args()
 
