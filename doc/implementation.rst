@@ -961,11 +961,11 @@ A test passes only when it exits with 0, prints a line starting with ``PASS``, a
 fail the run.
 
 Mutants are one-line faults kept in ``dv/mutants/mutants.tsv``. ``dv/mutants/draw_mutants.py`` adds rows to the table
-(``--dry-run`` shows them first), and each row is run against the test that ``dv/mutants/unit_tests.tsv`` names for its
-unit. A row is enabled once that test passes. A mutant is killed only by a check of its test or by the testbench's cycle
-watchdog. A build error, a time-out, a crash or a testbench that cannot open or make its vectors is reported as an
-error and fails ``make mutants``. The table holds 30 faults, 17 of them in control logic and 13 in other logic by the
-rule of ``dv/mutants/draw_mutants.py``.
+(``--dry-run`` shows them first), and each row is run against the test it names, drawn as the one that
+``dv/mutants/unit_tests.tsv`` names for its unit. A row is enabled once that test passes. A mutant is killed only by a
+check of its test or by the testbench's cycle watchdog. A build error, a time-out, a crash or a testbench that cannot
+open or make its vectors is reported as an error and fails ``make mutants``. The table holds 41 faults, 23 of them
+drawn in control logic and 18 in other logic by the rule of ``dv/mutants/draw_mutants.py``.
 
 Reference model curves
 ----------------------

@@ -727,15 +727,16 @@ completion progress and order       ``rsc_job_engine``        rings of 2 and 4 e
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 35 one-line RTL faults drawn by ``dv/mutants/draw_mutants.py`` across the units,
-each with its old text, its new text and the test that must catch it. ``make mutants`` applies each row to a copy of
-the RTL and runs that test. A mutant is killed only by a check of the
-test or by its cycle watchdog. A survivor must be proved equivalent with eqy (``dv/mutants/equivalent.tsv`` names the
-proof) or be one of at most two waived with a reason in ``dv/mutants/waivers.tsv``. The README's Results table gives the
-latest run.
+``dv/mutants/mutants.tsv`` holds 41 one-line RTL faults drawn by ``dv/mutants/draw_mutants.py`` across the units,
+each with its old text, its new text and the test that must catch it. The faults are deliberate test bugs.
+``make mutants`` applies each row to a copy of the RTL and runs that test, and the RTL holds no switch for any of
+them. A mutant is killed only by a check of the test or by its cycle watchdog. A survivor must be proved equivalent
+with eqy (``dv/mutants/equivalent.tsv`` names the proof) or be one of at most two waived with a reason in
+``dv/mutants/waivers.tsv``. Until then it is listed with its reason in ``dv/mutants/known_survivors.tsv`` and in Known
+issues. The README's Results table gives the latest run.
 
-The draw takes half of its rows from control logic, and ``--files`` keeps it to the RTL files whose names match a
-pattern. Rows m033 to m038 were drawn with ``--count 6 --files 'rsc_map_*.sv'`` across the max-log-MAP engine, three
+The draw takes half of its rows from control logic, and ``--files`` keeps it to the RTL files whose names match one
+of its comma-separated patterns. Rows m033 to m038 were drawn with ``--count 6 --files 'rsc_map_*.sv'`` across the max-log-MAP engine, three
 in control logic, and each runs the test that ``dv/mutants/unit_tests.tsv`` names for its unit. All six were run with
 ``python3 dv/mutants/run_mutants.py --ids m033,m034,m035,m036,m037,m038`` on the small build and killed:
 
@@ -753,6 +754,50 @@ m038  ``rsc_map_engine``     stream length taken in clocks without a step  ``map
 m035 first survived ``map_kill``, because the extra acquisition step only disturbs metrics that the next acquisition
 starts afresh before any handover. It is killed by ``a_recursion_on_advance`` in ``rsc_map_engine_chk``, added for it, which asserts the
 Decoding algorithm's rule that a recursion steps only when the engine advances and never after a drop.
+
+Rows m039 to m044 were drawn across the RTL that took the ``STEPS`` or ``PORTS`` parameter for two steps a clock,
+three in control logic::
+
+   python3 dv/mutants/draw_mutants.py --count 6 --files rsc_acs.sv,rsc_acs_radix4.sv,rsc_metric_manager.sv,\
+   rsc_htu.sv,rsc_rtu.sv,rsc_output_calc.sv,rsc_siso_engine.sv,rsc_siso_if.sv,rsc_map_engine.sv,rsc_map_buffer.sv,\
+   rsc_map_recursion.sv,rsc_map_llr.sv,rsc_ram.sv,rsc_ram_cell.sv,rsc_ram_macro.sv,rsc_ram_flops.sv,rsc_ext_mem.sv,\
+   rsc_llr_store.sv,rsc_llr_rd_if.sv,rsc_qpp_gen.sv,rsc_inner_sched.sv,rsc_inner_pass.sv,rsc_outer_reader.sv,\
+   rsc_outer_gearbox.sv,rsc_out_gearbox.sv,rsc_decoder.sv
+
+The draw leaves out the two interface files by its rule. The fault of m043 acts only at two steps a clock, because at
+one step the first step of every stream ticks, so its row names ``map_kill_steps2`` on the large build in place of
+the unit's ``map_kill``. With that fault ``map_kill`` passes on the small build. The other rows name the test of their
+unit, which the runner takes on the small build. The line of m040 lies in the metric manager's one-step branch, which
+only the small build uses. The six rows were committed before any of them was run, and then run with
+``python3 dv/mutants/run_mutants.py --ids m039,m040,m041,m042,m043,m044 --parallel 3``:
+
+====  ======================  =============================================  =====================  ==============================
+Row   Unit                    Fault                                          Test                   Outcome
+====  ======================  =============================================  =====================  ==============================
+m039  ``rsc_inner_pass``      correction pass writes no ``E_i2o`` word       ``dp_gen4_k1024_r12``  killed by
+                                                                                                    ``a_pass_every_lane_written``
+m040  ``rsc_metric_manager``  start metric of the highest state cut off      ``siso_corner``        killed, 136 results differ
+                                                                                                    from the model
+m041  ``rsc_inner_pass``      state shifted by two on an input edge          ``dp_gen4_k1024_r12``  killed, lane end state differs
+                                                                                                    from the model
+m042  ``rsc_out_gearbox``     outer results never taken                      ``dp_k64_r12``         killed by the cycle watchdog
+m043  ``rsc_map_engine``      tick count kept when a stream starts with one  ``map_kill_steps2``    killed by ``a_result_timing``
+                              step
+m044  ``rsc_ram_cell``        size check refuses the 1024-word single-port   ``ram_wrapper``        survives (Known issues)
+                              macros
+====  ======================  =============================================  =====================  ==============================
+
+The line of m044 is part of the condition of an elaboration ``$error`` in ``rsc_ram_cell``, and that block holds
+nothing else, so the fault builds the same hardware. ``make test`` compiles with ``-Wno-fatal``, which turns the
+``$error`` into a warning, so no test sees it, while ``make lint`` stops on it on both builds. eqy cannot read the
+mutated copy at these sizes either, so it is listed in ``dv/mutants/known_survivors.tsv``. The testbench compiles of
+the six took 56 to 290 s at a load average of 30 to 40, far inside the runner's limit of 30 minutes a mutant.
+
+Rows m039, m041 and m042 also act at two steps a clock. Run in the mutated copies on the large build, m039 and m041
+fail ``inner_pass_steps2`` (``a_pass_every_lane_written``, and ``E_i2o`` values that differ from the testbench's own
+pass), and m042 fails ``dp_k68_r12_even`` by its cycle watchdog. A run of all 41 rows with
+``python3 dv/mutants/run_mutants.py --parallel 3`` took about 45 minutes at a load average of about 40, with testbench
+compiles of at most 413 s, and passed with 37 killed, 1 proved equivalent, 2 waived and m044 listed as known.
 
 Concurrent requests
 -------------------

@@ -17,7 +17,7 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "enabled"]
 HEADER = [
     "# Deliberate test bugs: every row below is a one-line fault put into a copy of the RTL to",
     "# show that the named test catches it. Rows are only added by draw_mutants.py. A row leaves",
-    "# only if it does not build or its line is gone.",
+    "# only if it does not build or its line is gone. The RTL holds no switch for any of them.",
 ]
 
 # A line is control logic when it names state, sequencing or handshake signals, matched as whole
