@@ -69,6 +69,12 @@ Two steps a clock
        general code costs about 65 cycles more an iteration in both algorithms. At 8 iterations it takes 14,519
        (SOVA) and 15,471 (max-log-MAP) cycles, above the budgets of 13,960 and 14,730 but below the 16,456 clocks of a
        frame that ``top_steps_throughput_gen`` and ``top_steps_throughput_map_gen`` assert.
+   * - ``dp_abort`` and ``dp_general_first_iteration`` fail on the large build at two steps a clock.
+     - Both compare every value with the model without a mismatch. ``dp_abort`` aborts at cycle 3,000, which at two
+       steps a clock comes after its job has completed, and the ``+pass_clocks`` check of
+       ``dp_general_first_iteration`` expects the correction pass to write one position of every bank a clock over W
+       clocks, where at two steps it writes two in 1,025 clocks. Both are testbench timing written for one step a
+       clock and are listed in ``dv/tests/known_failures.list`` until their expectations take ``STEPS`` into account.
    * - The cover modules of the metric manager, the SISO engine and the inner schedule are bound with one-step widths.
      - Their ports take one step's signals, so on the large build, which takes two steps a clock, the bind connects
        only part of each step signal. They have not been reviewed at two steps.
@@ -260,12 +266,24 @@ Implementation and sign-off
    * - The output packer passes only with its third run's settings.
      - Its first two runs, at a placement density of 0.6, did not finish detailed routing. The third, at 0.4 and with
        more of Metal2 and Metal3 left free in global routing, passes (Implementation, section Layout).
-   * - The mutant table holds 20 faults in control logic and 15 in other logic.
+   * - The mutant table holds 23 faults in control logic and 18 in other logic.
      - Rows m016 and m030 were in other logic and left the table when their lines were gone. A draw of a single row
        takes it from control logic, so their replacements m031 and m032 put control logic two faults above half. The
-       six rows of the max-log-MAP engine (m033 to m038) are half in control logic. Row m021, in other logic, left
-       the table when the lane's flush select that it changed moved into the feed of the two engines. Rows leave the
-       table only when they do not build or their line is gone.
+       six rows of the max-log-MAP engine (m033 to m038) and the six of the two-step RTL (m039 to m044) are each half
+       in control logic. Row m021, in other logic, left the table when the lane's flush select that it changed moved
+       into the feed of the two engines. Rows leave the table only when they do not build or their line is gone. The
+       counts are those of each row's draw. The lines of m009 and m011 moved into ``rsc_acs`` and lost the
+       ``next_`` of their names, so by the draw's rule on their current text they are other logic and the table holds 21
+       and 20.
+   * - Mutant m044, which makes the size check of ``rsc_ram_cell`` refuse the 1024-word single-port macros, survives
+       ``ram_wrapper``, and no simulation can catch it.
+     - The line is part of the condition of an elaboration ``$error``, in a block that holds nothing else, so the
+       mutated copy builds the same hardware. The fault also lets sizes of 8, 16 and 64 bits without a macro through
+       to the 4,096 x 16 macro. ``make test`` compiles with ``-Wno-fatal``, which turns the ``$error`` into a warning,
+       so a simulation runs as without the fault. ``make lint`` on both builds stops on it, and so does the slang reader of
+       eqy, so it cannot be proved equivalent either. The draw takes conditions of elaboration checks as mutable
+       lines. Note that for the same reason a test of an RTL configuration that an elaboration check refuses passes
+       with only a warning in its compile log.
    * - The commands for the curves of the general inner code (Implementation, section Reference model curves) do not
        give the worker count of their runs.
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point
