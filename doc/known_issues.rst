@@ -71,14 +71,13 @@ Two steps a clock
        and 8 iterations decodes in fewer cycles than its frame takes to arrive (16,456), and they fail on the large
        build at one step a clock (26,274 and 27,994 cycles for the two algorithms with the accumulator, 28,335 and
        30,047 with the general inner code). They are listed in ``dv/tests/known_failures.list``.
-   * - The units at two steps a clock have not been synthesized or timed.
-     - ``make synth``, ``make elab``, the gate-level targets and the layout tops elaborate ``STEPS`` = 1 only, and
-       ``syn/synth.tcl``, ``syn/elab.tcl`` and ``syn/sta.tcl`` read the single-port macro views alone, so they cannot
-       yet take the dual-port 1024x16 macro. ``make lint`` checks the large build at ``STEPS`` = 2 with Verilator and
-       slang. The radix-4 loop of the metric manager was mapped alone at about 7.3 ns with its longest register path
-       (into the pending minimum, off the loop) at about 9.5 ns, and it is about 5.3 times the area of the one-step
-       manager. The reliability update's two updates per clock in series, the interleaver's load path, the address
-       compare before the dual-port macros and the lane select behind the frame buffers have not been timed at all.
+   * - The large build at two steps a clock has not been synthesized or timed as a whole.
+     - ``make elab`` passes both builds, the large one at ``STEPS`` = 2 with 32 dual-port macros. The SOVA engine
+       alone at two steps a clock (``make synth BUILD=large TOP=rsc_siso_engine_pnr TOP_PARAMS="STEPS=2"``) has
+       325,854 cells (3.83 mm^2, the reliability update 253,335) and 5.974 ns of worst setup slack, on the metric
+       manager's add-compare-select (52 levels). The register exchange has 7.082 ns (reliability update) and
+       8.487 ns (hard decisions), and the output calculator 9.617 ns. The max-log-MAP engine alone and the whole
+       large build had no timing results on this tree yet. Timing is before placement and without wire delay.
    * - The formal proofs of the metric manager and the max-log-MAP recursion run at one step a clock.
      - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
        minutes and were stopped. Normalization at two steps rests on the bound assertions of ``rsc_metric_radix4_chk``
