@@ -75,9 +75,6 @@ Two steps a clock
        ``dp_general_first_iteration`` expects the correction pass to write one position of every bank a clock over W
        clocks, where at two steps it writes two in 1,025 clocks. Both are testbench timing written for one step a
        clock and are listed in ``dv/tests/known_failures.list`` until their expectations take ``STEPS`` into account.
-   * - The cover modules of the metric manager, the SISO engine and the inner schedule are bound with one-step widths.
-     - Their ports take one step's signals, so on the large build, which takes two steps a clock, the bind connects
-       only part of each step signal. They have not been reviewed at two steps.
    * - The large build at two steps a clock has not been synthesized or timed as a whole.
      - ``make elab`` passes both builds, the large one at ``STEPS`` = 2 with 32 dual-port macros. The SOVA engine
        alone at two steps a clock (``make synth BUILD=large TOP=rsc_siso_engine_pnr TOP_PARAMS="STEPS=2"``) has
