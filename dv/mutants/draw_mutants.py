@@ -13,6 +13,7 @@ import tempfile
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 UNIT_TESTS = os.path.join(ROOT, "dv", "mutants", "unit_tests.tsv")
+REMOVED = os.path.join(ROOT, "dv", "mutants", "removed.tsv")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "enabled"]
 HEADER = [
     "# Deliberate test bugs: every row below is a one-line fault put into a copy of the RTL to",
@@ -56,6 +57,14 @@ OPERATORS = [
     ("off_by_one", re.compile(r"(?<![\w'.])(\d+)(?![\w'.])"), None),
 ]
 
+# Severity tasks of elaboration checks. A generate if or initial block that holds nothing else
+# builds no hardware, and a fault in its condition only stops the tools that elaborate the copy
+# (lint, synthesis, eqy) while the test compile, which runs with -Wno-fatal, warns and goes on.
+# Such a row never builds, so its lines are not drawn.
+CHECK_TASKS = ("$error", "$fatal", "$warning", "$info")
+PROCEDURAL = ("always", "always_ff", "always_comb", "always_latch", "initial")
+TOKEN = re.compile(r"\$?[A-Za-z_][\w$]*|\d*'[sS]?[bBoOdDhH]?[\w?]+|\d+|[=!<>]=|&&|\|\||\S")
+
 
 def code_part(text):
     return text.split("//", 1)[0].rstrip()
@@ -77,6 +86,122 @@ def apply_operator(name, pattern, replacement, code):
     return code[:match.start()] + match.expand(replacement) + code[match.end():]
 
 
+def tokens_of(lines):
+    """Words and symbols of the code with their line numbers, comments and strings removed."""
+    tokens = []
+    comment = False
+    for number, text in enumerate(lines, 1):
+        if text.lstrip().startswith("`"):
+            continue
+        text = re.sub(r'"(?:[^"\\]|\\.)*"', '""', text)
+        position = 0
+        while position < len(text):
+            if comment:
+                close = text.find("*/", position)
+                if close < 0:
+                    break
+                comment, position = False, close + 2
+                continue
+            if text.startswith("//", position):
+                break
+            if text.startswith("/*", position):
+                comment, position = True, position + 2
+                continue
+            match = TOKEN.match(text, position)
+            if not match:
+                position += 1
+                continue
+            tokens.append((match.group(0), number))
+            position = match.end()
+    return tokens
+
+
+def skip_group(tokens, index):
+    """Index past the parenthesised group that opens at index, or None."""
+    if index >= len(tokens) or tokens[index][0] != "(":
+        return None
+    depth = 0
+    for position in range(index, len(tokens)):
+        if tokens[position][0] == "(":
+            depth += 1
+        elif tokens[position][0] == ")":
+            depth -= 1
+            if depth == 0:
+                return position + 1
+    return None
+
+
+def skip_label(tokens, index):
+    if index + 1 < len(tokens) and tokens[index][0] == ":" and re.match(r"[A-Za-z_]", tokens[index + 1][0]):
+        return index + 2
+    return index
+
+
+def check_statement(tokens, index):
+    """Index past the statement at index when it holds nothing but elaboration checks, else None."""
+    if index is None or index >= len(tokens):
+        return None
+    word = tokens[index][0]
+
+    # Severity task with its arguments
+    if word in CHECK_TASKS:
+        index += 1
+        if index < len(tokens) and tokens[index][0] == "(":
+            index = skip_group(tokens, index)
+        if index is None or index >= len(tokens) or tokens[index][0] != ";":
+            return None
+        return index + 1
+
+    # Block of checks
+    if word == "begin":
+        index = skip_label(tokens, index + 1)
+        while index is not None and index < len(tokens) and tokens[index][0] != "end":
+            index = check_statement(tokens, index)
+        if index is None or index >= len(tokens):
+            return None
+        return skip_label(tokens, index + 1)
+
+    # Condition over checks, every branch included
+    if word == "if":
+        index = check_statement(tokens, skip_group(tokens, index + 1))
+        if index is not None and index < len(tokens) and tokens[index][0] == "else":
+            index = check_statement(tokens, index + 1)
+        return index
+    return None
+
+
+def elaboration_check_lines(lines):
+    """Numbers of the lines of generate ifs and initial blocks that hold nothing but checks."""
+    tokens = tokens_of(lines)
+    found = set()
+    scopes = []
+    pending = False
+    for index, (word, _) in enumerate(tokens):
+        procedural = pending or (scopes and scopes[-1])
+
+        # Track procedural scopes by their begin and end
+        if word in PROCEDURAL:
+            pending = True
+        elif word in ("function", "task"):
+            scopes.append(True)
+        elif word in ("endfunction", "endtask", "end") and scopes:
+            scopes.pop()
+        elif word == "begin":
+            scopes.append(bool(procedural))
+            pending = False
+
+        # Take a check-only block whole, from its keyword to its last token
+        if word == "initial":
+            start, stop = index, check_statement(tokens, index + 1)
+        elif word == "if" and not procedural and (index == 0 or tokens[index - 1][0] != "else"):
+            start, stop = index, check_statement(tokens, index)
+        else:
+            continue
+        if stop is not None:
+            found.update(number for _, number in tokens[start:stop])
+    return found
+
+
 def unit_files(pattern="*"):
     files = []
     for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
@@ -91,11 +216,12 @@ def unit_files(pattern="*"):
 
 
 def candidate_lines(pattern="*"):
-    """Mutable lines of every unit, skipping simulation-only blocks."""
+    """Mutable lines of every unit, skipping simulation-only blocks and elaboration checks."""
     candidates = []
     for path in unit_files(pattern):
         with open(os.path.join(ROOT, path)) as handle:
             lines = handle.read().splitlines()
+        checks = elaboration_check_lines(lines)
         hidden = 0
         for number, text in enumerate(lines, 1):
             stripped = text.strip()
@@ -106,7 +232,7 @@ def candidate_lines(pattern="*"):
                 hidden -= 1
                 continue
             code = code_part(text)
-            if hidden or not code.strip() or SKIP_LINE.match(code) or "rst_n" in code:
+            if hidden or number in checks or not code.strip() or SKIP_LINE.match(code) or "rst_n" in code:
                 continue
             if any(pattern.search(code) for _, pattern, _ in OPERATORS):
                 candidates.append((path, number, text))
@@ -125,6 +251,16 @@ def read_table():
                     continue
                 rows.append(dict(zip(COLUMNS, fields)))
     return rows
+
+
+def removed_ids():
+    ids = []
+    if os.path.exists(REMOVED):
+        with open(REMOVED) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ids.append(line.split()[0])
+    return ids
 
 
 def read_unit_tests():
@@ -189,8 +325,9 @@ def main():
         return 1
 
     texts = {f"{path}:{number}": text for path, number, text in candidates}
-    # Number new rows past the highest id, so that the id of a removed row is never reused
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    # Number new rows past the highest id of the table and of the removed rows, never reusing one
+    used = [row["id"] for row in rows] + removed_ids()
+    next_id = max((int(mutant_id[1:]) for mutant_id in used), default=0) + 1
     new_rows = []
     for key in picks:
         path, number = key.rsplit(":", 1)
