@@ -223,6 +223,7 @@ module rsc_dp_tb;
   logic [63:0] memory[longint unsigned];
   int beat_index = 0;
   int beats_total = 0;
+  longint unsigned bus_error_addr = 0;
   int outstanding = 0;
   longint unsigned cycle = 0;
 
@@ -269,14 +270,15 @@ module rsc_dp_tb;
         beats_total++;
         if (beat_index == bursts[0].len - 1) begin
           beat_index = 0;
-          void'(bursts.pop_front());
           resp_due.push_back(cycle + MEM_LATENCY);
           resp_code.push_back(
               (bus_error_beat >= 0 && beats_total > bus_error_beat) ?
                               AXI_RESP_SLVERR : AXI_RESP_OKAY);
           if (bus_error_beat >= 0 && beats_total > bus_error_beat) begin
             bus_error_beat = -1;
+            bus_error_addr = bursts[0].addr;
           end
+          void'(bursts.pop_front());
         end else begin
           beat_index++;
         end
@@ -858,6 +860,15 @@ module rsc_dp_tb;
         end
         $display("[%0t] parity error in memory %0d at %h", $time, job.done_err_mem,
                  job.done_err_addr);
+      end else if (status_expected == ST_BUS_ERR) begin
+        // Compare the bus error with the burst that got SLVERR
+        if (job.done_err_addr != AXI_ADDR_W'(bus_error_addr)) begin
+          fail($sformatf("bus error address %h, expected %h", job.done_err_addr, bus_error_addr));
+        end
+        if (job.done_err_resp != AXI_RESP_SLVERR) begin
+          fail($sformatf("bus error response %0d, expected SLVERR", job.done_err_resp));
+        end
+        $display("[%0t] bus error response %0d at %h", $time, job.done_err_resp, job.done_err_addr);
       end
       if (outstanding != 0) fail("writes outstanding at done");
     end
