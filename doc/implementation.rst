@@ -981,8 +981,8 @@ Mutants are one-line faults kept in ``dv/mutants/mutants.tsv``. ``dv/mutants/dra
 (``--dry-run`` shows them first), and each row is run against the test it names, drawn as the one that
 ``dv/mutants/unit_tests.tsv`` names for its unit. A row is enabled once that test passes. A mutant is killed only by a
 check of its test or by the testbench's cycle watchdog. A build error, a time-out, a crash or a testbench that cannot
-open or make its vectors is reported as an error and fails ``make mutants``. The table holds 41 faults, 23 of them
-drawn in control logic and 18 in other logic by the rule of ``dv/mutants/draw_mutants.py``.
+open or make its vectors is reported as an error and fails ``make mutants``. The table holds 41 faults, 24 of them
+drawn in control logic and 17 in other logic by the rule of ``dv/mutants/draw_mutants.py``.
 
 Reference model curves
 ----------------------

@@ -262,24 +262,21 @@ Implementation and sign-off
    * - The output packer passes only with its third run's settings.
      - Its first two runs, at a placement density of 0.6, did not finish detailed routing. The third, at 0.4 and with
        more of Metal2 and Metal3 left free in global routing, passes (Implementation, section Layout).
-   * - The mutant table holds 23 faults in control logic and 18 in other logic.
-     - Rows m016 and m030 were in other logic and left the table when their lines were gone. A draw of a single row
-       takes it from control logic, so their replacements m031 and m032 put control logic two faults above half. The
-       six rows of the max-log-MAP engine (m033 to m038) and the six of the two-step RTL (m039 to m044) are each half
-       in control logic. Row m021, in other logic, left the table when the lane's flush select that it changed moved
-       into the feed of the two engines. Rows leave the table only when they do not build or their line is gone. The
-       counts are those of each row's draw. The lines of m009 and m011 moved into ``rsc_acs`` and lost the
-       ``next_`` of their names, so by the draw's rule on their current text they are other logic and the table holds 21
-       and 20.
-   * - Mutant m044, which makes the size check of ``rsc_ram_cell`` refuse the 1024-word single-port macros, survives
-       ``ram_wrapper``, and no simulation can catch it.
-     - The line is part of the condition of an elaboration ``$error``, in a block that holds nothing else, so the
-       mutated copy builds the same hardware. The fault also lets sizes of 8, 16 and 64 bits without a macro through
-       to the 4,096 x 16 macro. ``make test`` compiles with ``-Wno-fatal``, which turns the ``$error`` into a warning,
-       so a simulation runs as without the fault. ``make lint`` on both builds stops on it, and so does the slang reader of
-       eqy, so it cannot be proved equivalent either. The draw takes conditions of elaboration checks as mutable
-       lines. Note that for the same reason a test of an RTL configuration that an elaboration check refuses passes
-       with only a warning in its compile log.
+   * - The mutant table holds 24 faults in control logic and 17 in other logic.
+     - Rows m016, m030 and m044 were in other logic. m016 and m030 left the table when their lines were gone, and
+       m044 because it does not build. A draw of a single row takes it from control logic, so their replacements
+       m031, m032 and m045 moved three faults from other logic to control logic. The six rows of the max-log-MAP engine (m033 to
+       m038) and the six of the two-step RTL (m039 to m044) were each drawn half in control logic. Row m021, in other
+       logic, left the table when the lane's flush select that it changed moved into the feed of the two engines.
+       Rows leave the table only when they do not build or their line is gone. The counts are those of each row's
+       draw. The lines of m009 and m011 moved into ``rsc_acs`` and lost the ``next_`` of their names, so by the draw's
+       rule on their current text they are other logic and the table holds 22 and 19.
+   * - A test of an RTL configuration that an elaboration check refuses compiles with only a warning and can pass.
+     - ``scripts/run_tests.py`` runs Verilator with ``-Wno-fatal``, which turns an elaboration ``$error`` into a
+       ``USERERROR`` warning in the compile log. ``make lint``, synthesis and eqy stop on it. Mutant m044, which made
+       the size check of ``rsc_ram_cell`` refuse the macros of both builds, passed ``ram_wrapper`` this way. It left
+       the mutant table because it does not build, and the draw no longer takes lines of elaboration checks
+       (Verification, section Mutants).
    * - The commands for the curves of the general inner code (Implementation, section Reference model curves) do not
        give the worker count of their runs.
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point

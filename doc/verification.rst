@@ -34,9 +34,10 @@ Testbench               What it covers
                         every size and mode with random LLR profiles, back to back or ended with a flush, and two
                         cases where a clipped candidate meets a large survivor, with the known start at every offset
 ``rsc_dp_tb``           the decode datapath with its real engines: every extrinsic of every half, every decision, the
-                        iteration count, ``corrected_bits``, the status and the output words, for every rate, both
-                        builds and both inner-code classes, with parity, bus error and abort cases, including an
-                        abort and a parity error in the correction pass of a general code
+                        iteration count, ``corrected_bits``, the status, the address of a parity or bus error and
+                        the output words, for every rate, both builds and both inner-code classes, with parity, bus
+                        error and abort cases, including an abort and a parity error in the correction pass of a
+                        general code
 ``rsc_qpp_tb``          the QPP generator against ``dv/dp/unit_vectors.py``: the bank and offset of every lane and step
 ``rsc_inner_sched_tb``  the inner half schedule with an engine stand-in: every lane's step stream against the positions
                         of the Decoding algorithm, every owned ``E_i2o`` entry written once with its own result, the
@@ -815,8 +816,19 @@ with eqy (``dv/mutants/equivalent.tsv`` names the proof) or be one of at most tw
 ``dv/mutants/waivers.tsv``. Until then it is listed with its reason in ``dv/mutants/known_survivors.tsv`` and in Known
 issues. The README's Results table gives the latest run.
 
+A row leaves the table only when it does not build or its line is gone. ``dv/mutants/removed.tsv`` keeps the id and
+the reason of every row that left, and the draw numbers new rows past those ids too. A row does not build when every
+tool that reads its copy without suppressing errors stops on it. Note that the testbench compile runs Verilator with
+``-Wno-fatal``, which turns an elaboration ``$error`` into a warning, so a fault that trips such a check still compiles
+there while ``make lint``, synthesis and eqy stop on it.
+
 The draw takes half of its rows from control logic, and ``--files`` keeps it to the RTL files whose names match one
-of its comma-separated patterns. Rows m033 to m038 were drawn with ``--count 6 --files 'rsc_map_*.sv'`` across the max-log-MAP engine, three
+of its comma-separated patterns. It never takes a line of a generate ``if`` or an ``initial`` block that holds nothing
+but ``$error``, ``$fatal``, ``$warning`` or ``$info``. Such a block builds no hardware, so a fault in its condition
+either changes nothing or stops every tool but the testbench compile, and the row could never build. The rule came
+after the draw of m044, the only row of the table on such a line.
+
+Rows m033 to m038 were drawn with ``--count 6 --files 'rsc_map_*.sv'`` across the max-log-MAP engine, three
 in control logic, and each runs the test that ``dv/mutants/unit_tests.tsv`` names for its unit. All six were run with
 ``python3 dv/mutants/run_mutants.py --ids m033,m034,m035,m036,m037,m038`` on the small build and killed:
 
@@ -863,21 +875,45 @@ m041  ``rsc_inner_pass``      state shifted by two on an input edge          ``d
 m042  ``rsc_out_gearbox``     outer results never taken                      ``dp_k64_r12``         killed by the cycle watchdog
 m043  ``rsc_map_engine``      tick count kept when a stream starts with one  ``map_kill_steps2``    killed by ``a_result_timing``
                               step
-m044  ``rsc_ram_cell``        size check refuses the 1024-word single-port   ``ram_wrapper``        survives (Known issues)
+m044  ``rsc_ram_cell``        size check refuses the 1024-word single-port   ``ram_wrapper``        does not build, left the table
                               macros
 ====  ======================  =============================================  =====================  ==============================
 
-The line of m044 is part of the condition of an elaboration ``$error`` in ``rsc_ram_cell``, and that block holds
-nothing else, so the fault builds the same hardware. ``make test`` compiles with ``-Wno-fatal``, which turns the
-``$error`` into a warning, so no test sees it, while ``make lint`` stops on it on both builds. eqy cannot read the
-mutated copy at these sizes either, so it is listed in ``dv/mutants/known_survivors.tsv``. The testbench compiles of
-the six took 56 to 290 s at a load average of 30 to 40, far inside the runner's limit of 30 minutes a mutant.
+The line of m044 is part of the condition of the elaboration ``$error`` in ``rsc_ram_cell``, in a block that holds
+nothing else. The testbench compile turned the ``$error`` into a warning and ``ram_wrapper`` passed. On a copy with
+the fault, ``make lint-small`` and ``make lint-large`` stop on it (Verilator ``USERERROR``), and so do ``slang`` and
+the ``read_slang`` step that synthesis and eqy use, so the row does not build and left the table. The testbench
+compiles of the six took 56 to 290 s at a load average of 30 to 40, far inside the runner's limit of 30 minutes a
+mutant.
+
+Row m045 replaces m044. It was drawn with the command above and ``--count 1`` in place of ``--count 6``, as the
+replacements m031 and m032 were drawn with ``--count 1``, and a draw of one row takes it from control logic. The row
+was committed before it was run:
+
+====  ===============  ====================================================  ==============  ========================
+Row   Unit             Fault                                                 Test            Outcome
+====  ===============  ====================================================  ==============  ========================
+m045  ``rsc_decoder``  error address of a bus error taken from the parity    ``dp_bus_err``  killed, bus error address
+                       record, and the other way round                                       0x100000 in place of
+                                                                                             0xfc0
+====  ===============  ====================================================  ==============  ========================
+
+The row first named ``dp_k64_r12``, the test of its unit, and survived it with
+``python3 dv/mutants/run_mutants.py --ids m045 --parallel 4``, because that test ends no job in an error and no
+error address is defined for a clean completion. ``rsc_dp_tb`` then gained a check of the address and response of a
+bus error against the burst that it answered with SLVERR, which no datapath test made before, and the row names
+``dp_bus_err``. The same command then killed it, with a testbench compile of 226 s at a load average of about 35.
+Without the fault, ``dp_bus_err`` passes with the check on both builds (``make test BUILD=large TEST=dp_bus_err`` and
+``BUILD=small``), as do ``dp_k64_r12`` and ``dp_parity_dec`` on the small build.
 
 Rows m039, m041 and m042 also act at two steps a clock. Run in the mutated copies on the large build, m039 and m041
 fail ``inner_pass_steps2`` (``a_pass_every_lane_written``, and ``E_i2o`` values that differ from the testbench's own
-pass), and m042 fails ``dp_k68_r12_even`` by its cycle watchdog. A run of all 41 rows with
-``python3 dv/mutants/run_mutants.py --parallel 3`` took about 45 minutes at a load average of about 40, with testbench
-compiles of at most 413 s, and passed with 37 killed, 1 proved equivalent, 2 waived and m044 listed as known.
+pass), and m042 fails ``dp_k68_r12_even`` by its cycle watchdog. A run of all 41 rows of the table before m044 left
+it, with ``python3 dv/mutants/run_mutants.py --parallel 3``, took about 45 minutes at a load average of about 40, with
+testbench compiles of at most 413 s, and passed with 37 killed, 1 proved equivalent, 2 waived and m044 listed as
+known. With m045 killed, the 41 rows of the table are 38 killed, m011 proved equivalent and the two waived rows. The
+whole table was not run again after the bus error check, which can only fail a test that expects a bus error, and
+no other row names such a test.
 
 Concurrent requests
 -------------------
