@@ -673,6 +673,24 @@ module rsc_dp_tb;
     end
   end
 
+  // Print the clock of every half start and end with +trace_halves
+  bit trace_halves = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && trace_halves) begin
+      if (dut.inner_start)
+        $display("[%0t] clock %0d: inner half starts", $time, cycle - start_cycle);
+      if (dut.known_starts && dut.sched_done) begin
+        $display("[%0t] clock %0d: window phase ends", $time, cycle - start_cycle);
+      end
+      if (dut.inner_done) $display("[%0t] clock %0d: inner half ends", $time, cycle - start_cycle);
+      if (dut.outer_start)
+        $display("[%0t] clock %0d: outer half starts", $time, cycle - start_cycle);
+      if (dut.pass_start) $display("[%0t] clock %0d: outer half ends", $time, cycle - start_cycle);
+      if (job.done) $display("[%0t] clock %0d: job done", $time, cycle - start_cycle);
+    end
+  end
+
   // Run one job
   initial begin
     int words[$];
@@ -703,6 +721,7 @@ module rsc_dp_tb;
     void'($value$plusargs("pass_abort=%d", pass_abort_delay));
     pass_flip = $test$plusargs("pass_flip");
     if ($test$plusargs("pass_clocks")) pass_clocks = 1'b1;
+    if ($test$plusargs("trace_halves")) trace_halves = 1'b1;
     void'($value$plusargs("o2i_used=%d", o2i_used));
     void'($value$plusargs("o2i_unused=%d", o2i_unused));
     void'($value$plusargs("o2i_early=%d", o2i_early));
