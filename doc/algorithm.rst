@@ -503,9 +503,9 @@ wherever ``z_x(k) = 1``. The half decodes every segment from state 0, finds the 
 corrects the signs in a pass over the segment.
 
 1. Engine ``t`` runs the window of positions ``tW .. last`` with ``last = min(tW + W + 31, N - 1)`` and a known start
-   state 0, for every ``t``. There is no warm-up. In lockstep an engine idles over the local offsets -32 to -1, as
-   engine 0 does in every other half. The window is flushed with the best end state when ``last = N - 1``, as in
-   section Inner half. Every prior is 0, and ``b`` is the stored channel LLR of symbol ``i``.
+   state 0, for every ``t``. There is no warm-up, and every lane starts at local offset 0 when the half starts. The
+   window is flushed with the best end state when ``last = N - 1``, as in section Inner half. Every prior is 0, and
+   ``b`` is the stored channel LLR of symbol ``i``.
 2. For every owned position ``i = tW + j`` the engine writes the extrinsic of the input bit to ``E_o2i[i]`` (bank ``t``,
    offset ``j``) and not to ``E_i2o``. ``E_o2i`` is free in this half because its priors are forced to 0, and the outer
    half of the iteration writes every entry again.
@@ -538,16 +538,22 @@ stability stops are checked after the outer half, as in every iteration.
 The pass reads and writes one value per lane per clock through an interleaver generator of its own. The generator is
 loaded with the slot's start values, for the positions ``tW - 32``, when the half starts. It steps once in each of the
 next 32 clocks and then holds ``pi(tW)`` and ``delta(tW)`` until the pass. Counting the clock after the last owned write
-of the window phase as clock 0, the chain runs in clocks 0 to ``S``, the pass reads ``E_o2i`` in clocks ``S + 1`` to
-``S + W`` and writes ``E_i2o`` three clocks after each read, and the half ends in clock ``S + W + 4``, which is clock
-2,061 on the large build and 8,202 on the small build at K = 8,192 and rate 1/2. The specification's throughput
-targets must still absorb these clocks. Feedback codes have no pass and no chain.
+of the window phase as clock 0, the whole chain is formed in clock 0, the pass reads ``E_o2i`` in clocks 1 to ``W`` and
+writes ``E_i2o`` three clocks after each read, and the half ends in clock ``W + 4``, which is clock 8,200 on the small
+build at K = 8,192 and rate 1/2. The specification's throughput targets must still absorb these clocks. Feedback codes
+have no pass and no chain.
 
-With two steps a clock the pass reads ``E_o2i`` at local offsets ``2c`` and ``2c + 1`` in clock ``S + 1 + c``, the
-first on port A and the second on port B, and each lane's walk takes both steps in that clock. The reads then take the
-clocks ``S + 1`` to ``S + ceil(W / 2)``, the last of them with one read when ``W`` is odd. Each write still follows its
-read by three clocks, and the half ends in clock ``S + ceil(W / 2) + 4``. The pass's interleaver generator gives two
-positions per lane and clock, so it reaches ``pi(tW)`` 16 clocks after its load.
+With two steps a clock the pass reads ``E_o2i`` at local offsets ``2c`` and ``2c + 1`` in clock ``1 + c``, the first
+on port A and the second on port B, and each lane's walk takes both steps in that clock. The reads then take the
+clocks 1 to ``ceil(W / 2)``, the last of them with one read when ``W`` is odd. Each write still follows its read by
+three clocks, and the half ends in clock ``ceil(W / 2) + 4``, which is clock 1,029 on the large build at K = 8,192 and
+rate 1/2. The pass's interleaver generator gives two positions per lane and clock, so it reaches ``pi(tW)`` 16 clocks
+after its load.
+
+The outer half cannot start before the last write of the pass. The pass writes ``E_i2o`` in interleaved order and the
+outer reader takes every bank in offset order, so any offset can be the last one written. The pass cannot run faster
+either, because each of its clocks writes through every port of every ``E_i2o`` bank. A general code therefore costs
+``ceil(W / STEPS) + 4`` clocks once a job, in the first iteration, whatever the iteration count.
 
 From iteration 2 on, the inner half of a general code follows section Inner half. Every window after the first starts
 32 steps early from equal metrics, and the priors from the outer half break the tie between start states.

@@ -43,7 +43,6 @@ module rsc_inner_pass
 
   localparam int unsigned WARMUP_CLOCKS = TB_DEPTH / STEPS;
   localparam int unsigned WARMUP_W = $clog2(WARMUP_CLOCKS + 1);
-  localparam int unsigned CHAIN_W = $clog2(S + 1);
 
   typedef logic [STATE_W-1:0] column_t;
 
@@ -140,19 +139,27 @@ module rsc_inner_pass
     end
   end
 
-  // Chain the boundary states, x(t) = e(t - 1) ^ phi(x(t - 1)), one segment per clock
-  logic chaining;
-  logic [CHAIN_W-1:0] chain_index;
-  logic [STATE_W-1:0] chain_state;
-  logic [STATE_W-1:0] chain_next;
+  // Chain the boundary states, x(t) = e(t - 1) ^ phi(x(t - 1))
+  logic [S-1:0][STATE_W-1:0] boundary;
   logic [S-1:0][STATE_W-1:0] walk_state;
   logic [S-1:0][STEPS:0][STATE_W-1:0] walk_ahead;
   logic [S-1:0][STEPS-1:0] walk_flip;
   logic pass_run;
   logic pass_go;
 
-  assign chain_next = end_state[LANE_W'(chain_index-1'b1)] ^ phi_apply(chain_state);
-  assign pass_go = chaining && phi_ready && chain_index == CHAIN_W'(S);
+  always_comb begin
+    logic [STATE_W-1:0] state;
+    state = '0;
+    boundary[0] = '0;
+    for (int t = 1; t < S; t++) begin
+      state = end_state[t-1] ^ phi_apply(state);
+      boundary[t] = state;
+    end
+  end
+
+  // Start the pass in the clock after the window phase. The window phase takes at least W steps,
+  // so the W-step map is always complete by then.
+  assign pass_go = start && !kill;
 
   // Follow the zero-output walk over the steps of a clock, taking the input bit of each edge
   always_comb begin
@@ -167,28 +174,12 @@ module rsc_inner_pass
     end
   end
 
-  // Run the chain, then step the zero-output walk of each lane with the pass
+  // Take the boundaries, then step the zero-output walk of each lane with the pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      chaining    <= 1'b0;
-      chain_index <= '0;
-      chain_state <= '0;
-      walk_state  <= '0;
-    end else if (kill) begin
-      chaining <= 1'b0;
-    end else if (start) begin
-      chaining      <= 1'b1;
-      chain_index   <= CHAIN_W'(1);
-      chain_state   <= '0;
-      walk_state[0] <= '0;
-    end else if (chaining && phi_ready) begin
-      if (chain_index == CHAIN_W'(S)) begin
-        chaining <= 1'b0;
-      end else begin
-        chain_state                      <= chain_next;
-        walk_state[LANE_W'(chain_index)] <= chain_next;
-        chain_index                      <= chain_index + 1'b1;
-      end
+      walk_state <= '0;
+    end else if (pass_go) begin
+      walk_state <= boundary;
     end else if (pass_run) begin
       for (int t = 0; t < S; t++) begin
         walk_state[t] <= walk_ahead[t][STEPS];

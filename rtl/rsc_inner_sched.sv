@@ -114,10 +114,12 @@ module rsc_inner_sched
     end else if (kill) begin
       run <= 1'b0;
     end else if (start) begin
+      // Skip the warm-up reach when every window starts at its own segment, because no lane
+      // takes a step there
       run     <= 1'b1;
-      count   <= '0;
-      shift   <= start_shift;
-      offset  <= start_offset;
+      count   <= known_starts ? SWEEP_W'(WARMUP) : '0;
+      shift   <= known_starts ? '0 : start_shift;
+      offset  <= known_starts ? '0 : start_offset;
       started <= '0;
     end else if (run) begin
       count <= count + SWEEP_W'(STEPS);

@@ -494,7 +494,9 @@ module rsc_dp_tb;
     end
   end
 
-  // Check the inner-order extrinsics and the boundary states of a general code before the pass
+  // Check the inner-order extrinsics and the boundary states of a general code as the pass starts
+  bit boundaries_loaded = 1'b0;
+
   task automatic check_boundaries();
     int expected[$];
     int bad;
@@ -528,9 +530,10 @@ module rsc_dp_tb;
     if (rst_n && dut.known_starts && dut.sched_done) begin
       check_array("e_first.txt", sh_o2i, wr_o2i);
     end
-    if (rst_n && dut.u_correct.pass_go) begin
+    if (rst_n && boundaries_loaded) begin
       check_boundaries();
     end
+    boundaries_loaded = rst_n && dut.u_correct.pass_go;
   end
 
   // Count the clocks of the boundary chain and the correction pass
@@ -579,35 +582,40 @@ module rsc_dp_tb;
         end
       end
       if (dut.pass_i2o_req != '0) begin
-        if (dut.pass_i2o_req != '1)
-          fail($sformatf("pass writes banks %b in one clock", dut.pass_i2o_req));
+        for (int k = 0; k < STEPS; k++) begin
+          if (dut.pass_i2o_req[k] != '0 && dut.pass_i2o_req[k] != '1)
+            fail($sformatf("pass writes banks %b of port %0d", dut.pass_i2o_req[k], k));
+        end
+        if (dut.pass_i2o_req[0] != '1) fail("pass writes port B without port A");
         if (pass_write_clocks == 0) pass_first_write = cycle;
         pass_last_write = cycle;
         pass_write_clocks++;
       end
       if (dut.inner_done) begin
+        int pass_clocks_expected;
+        pass_clocks_expected = (w + STEPS - 1) / STEPS;
         $display("[%0t] pass writes in clocks %0d to %0d (%0d clocks), half ends in clock %0d",
                  $time, pass_first_write - pass_origin, pass_last_write - pass_origin,
                  pass_write_clocks, cycle - pass_origin);
-        if (pass_write_clocks != w)
-          fail($sformatf("pass wrote in %0d clocks, W is %0d", pass_write_clocks, w));
-        if (pass_first_write - pass_origin != longint'(S + 4))
+        if (pass_write_clocks != pass_clocks_expected)
           fail($sformatf(
-               "first pass write %0d clocks after the window phase, expected %0d",
-               pass_first_write - pass_origin,
-               S + 4
+               "pass wrote in %0d clocks, expected %0d", pass_write_clocks, pass_clocks_expected));
+        if (pass_first_write - pass_origin != 64'd4)
+          fail($sformatf(
+               "first pass write %0d clocks after the window phase, expected 4",
+               pass_first_write - pass_origin
                ));
-        if (pass_last_write - pass_origin != longint'(S + w + 3))
+        if (pass_last_write - pass_origin != longint'(pass_clocks_expected + 3))
           fail($sformatf(
                "last pass write %0d clocks after the window phase, expected %0d",
                pass_last_write - pass_origin,
-               S + w + 3
+               pass_clocks_expected + 3
                ));
-        if (cycle - pass_origin != longint'(S + w + 4))
+        if (cycle - pass_origin != longint'(pass_clocks_expected + 4))
           fail($sformatf(
                "half ends %0d clocks after the window phase, expected %0d",
                cycle - pass_origin,
-               S + w + 4
+               pass_clocks_expected + 4
                ));
         pass_halves_timed++;
       end

@@ -252,7 +252,7 @@ module rsc_inner_pass_tb;
     fault_done = 1'b0;
     fault_wanted = fault;
     fault_port = port;
-    fault_cycle = cycle + longint'(S) + 2 + longint'($urandom_range(w / STEPS - 2));
+    fault_cycle = cycle + 2 + longint'($urandom_range(w / STEPS - 2));
     start = 1'b1;
     @(negedge clk);
     start   = 1'b0;

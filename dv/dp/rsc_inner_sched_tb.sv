@@ -422,7 +422,7 @@ module rsc_inner_sched_tb;
     fault_done = 1'b0;
     fault_kind = fault;
     fault_port = port;
-    fault_cycle = cycle + 4 + longint'($urandom_range((w + 64) / STEPS));
+    fault_cycle = cycle + 4 + longint'($urandom_range((w + (known ? 32 : 64)) / STEPS));
     @(negedge clk);
     start = 1'b1;
     checking = 1'b1;
