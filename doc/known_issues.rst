@@ -62,19 +62,22 @@ Two steps a clock
    * - Issue
      - Reason and status
    * - With the general inner code (1 + D^2)/(1 + D + D^2) a job of 16 iterations misses its cycle budget.
-     - At K = 8,192, rate 1/2, exactly 16 iterations and memory latency 40 the large build takes 27,591 cycles in SOVA
-       against 27,320 (``make test BUILD=large TEST=top_steps_throughput_16_gen``) and 29,511 cycles in max-log-MAP
+     - At K = 8,192, rate 1/2, exactly 16 iterations and memory latency 40 the large build takes 27,567 cycles in SOVA
+       against 27,320 (``make test BUILD=large TEST=top_steps_throughput_16_gen``) and 29,487 cycles in max-log-MAP
        against 28,860 (``TEST=top_steps_throughput_16_map_gen``). Both tests are listed in
-       ``dv/tests/known_failures.list``. With the accumulator the same jobs take 26,554 and 28,482 cycles, so the
-       general code costs about 65 cycles more an iteration in both algorithms. At 8 iterations it takes 14,519
-       (SOVA) and 15,471 (max-log-MAP) cycles, above the budgets of 13,960 and 14,730 but below the 16,456 clocks of a
-       frame that ``top_steps_throughput_gen`` and ``top_steps_throughput_map_gen`` assert.
-   * - ``dp_abort`` and ``dp_general_first_iteration`` fail on the large build at two steps a clock.
-     - Both compare every value with the model without a mismatch. ``dp_abort`` aborts at cycle 3,000, which at two
-       steps a clock comes after its job has completed, and the ``+pass_clocks`` check of
-       ``dp_general_first_iteration`` expects the correction pass to write one position of every bank a clock over W
-       clocks, where at two steps it writes two in 1,025 clocks. Both are testbench timing written for one step a
-       clock and are listed in ``dv/tests/known_failures.list`` until their expectations take ``STEPS`` into account.
+       ``dv/tests/known_failures.list``. With the accumulator the same jobs take 26,554 and 28,482 cycles. The
+       difference is the correction pass of the first inner half, which costs ``ceil(W / 2) + 4`` = 1,029 clocks once
+       a job, so a job of 8 iterations pays the same (Decoding algorithm, section First inner half of a general code).
+       The pass writes every ``E_i2o`` entry through both ports of its bank in every clock, and its writes land in
+       interleaved order, so neither a faster pass nor an outer half that starts before the last write fits the
+       extrinsic arrays as they are. The budgets need about 250 (SOVA) and 630 (max-log-MAP) fewer clocks. At 8
+       iterations a job takes 14,495 (SOVA) and 15,447 (max-log-MAP) cycles, above the budgets of 13,960 and 14,730
+       but below the 16,456 clocks of a frame that ``top_steps_throughput_gen`` and ``top_steps_throughput_map_gen``
+       assert.
+   * - ``dp_abort`` fails on the large build at two steps a clock.
+     - It compares every value with the model without a mismatch, but it aborts at cycle 3,000, which at two steps a
+       clock comes after its job has completed. This is testbench timing written for one step a clock, and the test
+       is listed in ``dv/tests/known_failures.list`` until its abort cycle takes ``STEPS`` into account.
    * - The large build at two steps a clock has not been synthesized or timed as a whole.
      - ``make elab`` passes both builds, the large one at ``STEPS`` = 2 with 32 dual-port macros. The SOVA engine
        alone at two steps a clock (``make synth BUILD=large TOP=rsc_siso_engine_pnr TOP_PARAMS="STEPS=2"``) has
