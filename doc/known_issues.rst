@@ -29,9 +29,9 @@ Restrictions of the code family
        or built.
    * - Max-log-MAP with the general inner code (1 + D^2)/(1 + D + D^2) misses the throughput target on the small
        build.
-     - At K = 8,192, rate 1/2, exactly 8 iterations and memory latency 40, a job takes 109,937 cycles on the small
+     - At K = 8,192, rate 1/2, exactly 8 iterations and memory latency 40, a job takes 109,903 cycles on the small
        build, which gives 4.77 Mbit/s against 4.8 Mbit/s (``make test BUILD=small TEST=top_throughput_small_map_gen``,
-       listed in ``dv/tests/known_failures.list``). The SOVA engines take 108,225 cycles for the same jobs, so
+       listed in ``dv/tests/known_failures.list``). The SOVA engines take 108,191 cycles for the same jobs, so
        max-log-MAP costs about 100 cycles more per half, in line with its drain of 137 clocks after a stream's last
        step (Decoding algorithm, section Max-log-MAP engine). With the accumulator, max-log-MAP reaches 5.15 Mbit/s.
        The large build at two steps a clock takes one job per frame time (16,456 cycles, 31.86 Mbit/s) in all four

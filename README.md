@@ -63,9 +63,9 @@ Each figure names the command that measured it, and a row measured on an earlier
 |---|---|---|---|
 | Throughput, large build, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, back-to-back jobs | 18 Mbit/s | 31.86 Mbit/s (16,456 cycles per job, one job per frame time, two steps a clock) | `make test BUILD=large TEST=top_throughput_large` |
 | Throughput, small build, same jobs | 4.8 Mbit/s | 5.24 Mbit/s (100,023 cycles per job) | `make test BUILD=small TEST=top_throughput_small` |
-| Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 31.86 Mbit/s large (16,456 cycles per job), 4.84 Mbit/s small (108,225 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
+| Throughput with the 4-state general inner code (1 + D^2)/(1 + D + D^2), same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 31.86 Mbit/s large (16,456 cycles per job), 4.85 Mbit/s small (108,191 cycles per job) | `make test BUILD=large TEST=top_throughput_large_gen`, `make test BUILD=small TEST=top_throughput_small_gen` |
 | Throughput in max-log-MAP mode, same jobs as the two rows above | 18 Mbit/s large, 4.8 Mbit/s small | 31.86 Mbit/s large (16,456 cycles per job), 5.15 Mbit/s small (101,743 cycles per job) | `make test BUILD=large TEST=top_throughput_large_map`, `make test BUILD=small TEST=top_throughput_small_map` |
-| Throughput in max-log-MAP mode with the general inner code, same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 31.86 Mbit/s large (16,456 cycles per job), 4.77 Mbit/s small (109,937 cycles per job), small missed, see known issues | `make test BUILD=large TEST=top_throughput_large_map_gen`, `make test BUILD=small TEST=top_throughput_small_map_gen` |
+| Throughput in max-log-MAP mode with the general inner code, same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 31.86 Mbit/s large (16,456 cycles per job), 4.77 Mbit/s small (109,903 cycles per job), small missed, see known issues | `make test BUILD=large TEST=top_throughput_large_map_gen`, `make test BUILD=small TEST=top_throughput_small_map_gen` |
 | Decode cycles at two steps a clock, decode datapath of the large build at `STEPS` = 2, rate 1/2, exactly 8 iterations, job start to done | under 16,456, the clocks of one frame | 13,362 SOVA and 14,319 max-log-MAP at K = 8,188, 14,341 max-log-MAP at K = 8,192 (budgets with the job overhead 13,960 and 14,730) | `make test BUILD=large TEST=dp_k8188_r12_steps2,dp_k8188_r12_map_steps2,dp_k8192_r12_map_steps2` |
 | Decode cycles of the large build, K = 8,192, rate 1/2, memory latency 40, descriptor fetch to completion write, 8 iterations | under 16,456, the clocks of one frame | 13,482 SOVA and 14,442 max-log-MAP, 14,495 and 15,447 with the general inner code (budgets 13,960 and 14,730) | `make test BUILD=large TEST=top_steps_throughput,top_steps_throughput_map,top_steps_throughput_gen,top_steps_throughput_map_gen` |
 | Decode cycles of the same jobs at 16 iterations | under the budgets 27,320 SOVA and 28,860 max-log-MAP | 26,554 SOVA and 28,482 max-log-MAP, 27,567 and 29,487 with the general inner code, both missed, see known issues | `make test BUILD=large TEST=top_steps_throughput_16,top_steps_throughput_16_map,top_steps_throughput_16_gen,top_steps_throughput_16_map_gen` |
