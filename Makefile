@@ -42,6 +42,7 @@ help:
 	@echo "make model                 reference model curves"
 	@echo "make synth [BUILD=...]     synthesis to IHP SG13G2 cells, area by unit and timing at the slow corner"
 	@echo "make synth-timing          the timing step of make synth again, on its netlist"
+	@echo "make synth-engines         the engine runs and timing models of a split build (large)"
 	@echo "make pnr [DESIGN=...] [PNR_STEP=place]  OpenROAD flow from syn/config.mk, whole or up to a step"
 	@echo "make formal                SymbiYosys proofs"
 	@echo "make mutants               run every enabled mutant"
@@ -124,13 +125,29 @@ model:
 # Synthesis and timing
 # The timing step runs under a cap on its address space, so that on a shared machine it fails
 # rather than pushing other runs out of memory. make synth-timing repeats it on the same netlist.
-SYNTH_DIR = $(OUT)/synth/$(BUILD)
+# A build with SPLIT_ENGINES maps and times each engine once from its layout top, writes a timing
+# model of it, and then maps and times the rest of the build with the engines as black boxes.
+SYNTH_DIR = $(OUT)/synth/$(BUILD)$(if $(filter-out rsc_top,$(TOP)),/$(TOP))
 STA_MEMORY_GB ?= 12
-.PHONY: synth-netlist synth-timing
+SPLIT_ENGINES_large := rsc_siso_engine rsc_map_engine
+SPLIT_ENGINES_small :=
+SPLIT_ENGINES ?= $(if $(filter rsc_top,$(TOP)),$(SPLIT_ENGINES_$(BUILD)))
+ENGINE_DIRS = $(foreach engine,$(SPLIT_ENGINES),$(OUT)/synth/$(BUILD)/$(engine)_pnr)
+.PHONY: synth-netlist synth-timing synth-engines synth-model
 
 synth:
+	$(if $(SPLIT_ENGINES),$(MAKE) --no-print-directory synth-engines)
 	$(MAKE) --no-print-directory synth-netlist
 	$(MAKE) --no-print-directory synth-timing
+
+synth-engines:
+	@for engine in $(SPLIT_ENGINES); do \
+		echo "synth: engine $$engine of build $(BUILD), on its own"; \
+		for step in synth-netlist synth-timing synth-model; do \
+			$(MAKE) --no-print-directory $$step TOP=$${engine}_pnr TOP_PARAMS="STEPS=$(STEPS_$(BUILD))" \
+				MODEL_MODULE=$$engine SPLIT_ENGINES= || exit 1; \
+		done; \
+	done
 
 synth-netlist:
 	@mkdir -p $(SYNTH_DIR)
@@ -138,20 +155,36 @@ synth-netlist:
 	@{ cat rtl/rsc_$(BUILD).f; ls syn/units/$(TOP).sv 2> /dev/null || true; } > $(SYNTH_DIR)/files.f
 	@echo "synth: yosys, build $(BUILD), top $(TOP) $(TOP_PARAMS), log $(SYNTH_DIR)/yosys.log"
 	SYNTH_TOP=$(TOP) SYNTH_PARAMS="$(TOP_PARAMS)" SYNTH_FILELIST=$(SYNTH_DIR)/files.f \
-		SYNTH_OUT=$(SYNTH_DIR) $(MACRO_VIEWS) FLOW_HOME=$(FLOW_HOME) \
+		SYNTH_OUT=$(SYNTH_DIR) SYNTH_BLACKBOX="$(SPLIT_ENGINES)" $(MACRO_VIEWS) FLOW_HOME=$(FLOW_HOME) \
 		/usr/bin/time -v -o $(SYNTH_DIR)/yosys.time yosys -l $(SYNTH_DIR)/yosys.log \
-		-c syn/synth.tcl | grep --line-buffered -E "^[0-9]+\. Executing|^merge_modules"
+		-c syn/synth.tcl | grep --line-buffered -E "^[0-9]+\. Executing|^merge_modules|^black box"
 
 synth-timing:
 	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "FAIL: no netlist at $(SYNTH_DIR)/$(TOP).v"; exit 1; }
+	@for dir in $(ENGINE_DIRS); do \
+		test -f $$dir/summary.rpt || { echo "FAIL: no engine run at $$dir, run make synth-engines"; exit 1; }; \
+	done
 	@rm -f $(addprefix $(SYNTH_DIR)/,timing.rpt endpoints.rpt unit_paths.rpt summary.rpt)
 	@echo "synth: buffering and timing at the slow corner in OpenROAD, at most $(STA_MEMORY_GB) GB, report $(SYNTH_DIR)/timing.rpt"
 	ulimit -v $$(( $(STA_MEMORY_GB) * 1024 * 1024 )); \
 		SYNTH_TOP=$(TOP) SYNTH_OUT=$(SYNTH_DIR) $(MACRO_VIEWS) \
+		SYNTH_MODELS="$(join $(addsuffix /,$(ENGINE_DIRS)),$(SPLIT_ENGINES))" \
 		/usr/bin/time -v -o $(SYNTH_DIR)/sta.time openroad -no_init -exit syn/sta.tcl \
 		> $(SYNTH_DIR)/timing.rpt
 	python3 scripts/synth_report.py --dir $(SYNTH_DIR) --top $(TOP) --params "$(TOP_PARAMS)" \
-		| tee $(SYNTH_DIR)/summary.rpt
+		$(foreach dir,$(ENGINE_DIRS),--engine $(dir)) | tee $(SYNTH_DIR)/summary.rpt
+
+# Timing model of an engine run's engine module, with a LEF that lets OpenROAD link it
+synth-model:
+	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "FAIL: no netlist at $(SYNTH_DIR)/$(TOP).v"; exit 1; }
+	@rm -f $(SYNTH_DIR)/$(MODEL_MODULE).lib $(SYNTH_DIR)/$(MODEL_MODULE).lef
+	@echo "synth: timing model of $(MODEL_MODULE), at most $(STA_MEMORY_GB) GB, log $(SYNTH_DIR)/model.log"
+	ulimit -v $$(( $(STA_MEMORY_GB) * 1024 * 1024 )); \
+		SYNTH_TOP=$(TOP) SYNTH_OUT=$(SYNTH_DIR) MODEL_MODULE=$(MODEL_MODULE) $(MACRO_VIEWS) \
+		/usr/bin/time -v -o $(SYNTH_DIR)/model.time openroad -no_init -exit syn/engine_model.tcl \
+		> $(SYNTH_DIR)/model.log
+	@grep -q "^model written" $(SYNTH_DIR)/model.log || { tail -5 $(SYNTH_DIR)/model.log; echo "FAIL: no timing model"; exit 1; }
+	python3 scripts/model_lef.py --lib $(SYNTH_DIR)/$(MODEL_MODULE).lib --lef $(SYNTH_DIR)/$(MODEL_MODULE).lef
 
 # Place and route with the stock flow
 DESIGN ?= rsc_top

@@ -36,6 +36,13 @@ exec python3 [file dirname [info script]]/merge_modules.py $out/elab.il $out/mer
 design -reset
 read_cell_views
 read_rtlil $out/merged.il
+
+# Leave the engines of a split build as black boxes, timed from their own runs' models
+foreach module [expr {[info exists ::env(SYNTH_BLACKBOX)] ? $::env(SYNTH_BLACKBOX) : ""}] {
+  select -assert-mod-count 1 $module
+  blackbox $module
+  log "black box $module"
+}
 hierarchy -check -top $top
 
 # Generic synthesis
