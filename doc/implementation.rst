@@ -45,8 +45,29 @@ counts below leave out.
 
 ``make synth`` runs ``make synth-netlist`` (Yosys) and then ``make synth-timing`` (OpenROAD and the summary), which you
 can repeat on its own on the same netlist. The timing step runs under an address-space limit of ``STA_MEMORY_GB``
-(12 GB unless you set it), so that on a shared machine it fails rather than pushing other runs out of memory. The large
-build is timed flat, in one OpenROAD run.
+(12 GB unless you set it), so that on a shared machine it fails rather than pushing other runs out of memory. The small
+build is mapped and timed whole, in one Yosys and one OpenROAD run.
+
+The large build at two steps a clock holds eight SOVA engines and eight max-log-MAP engines, about four million cells,
+which would need an estimated 15 GB in one OpenROAD run, more than a shared machine leaves free. ``make synth
+BUILD=large`` therefore splits it by ``SPLIT_ENGINES`` (``rsc_siso_engine`` and ``rsc_map_engine`` in the large build,
+none in the small one):
+
+1. ``make synth-engines`` maps and times each engine once from its layout top (``rsc_siso_engine_pnr`` and
+   ``rsc_map_engine_pnr`` at the build's ``STEPS``) into ``build/synth/large/<top>/``, with its own summary.
+2. ``make synth-model``, which that target calls for each engine, links the engine module of the same netlist in
+   OpenROAD, buffers it as the timing step does and writes a timing model of it (``write_timing_model``), with every
+   port launched and captured at the clock edge. ``scripts/model_lef.py`` writes a LEF of the model's pins, because
+   OpenROAD links a cell only with a LEF view.
+3. ``make synth-netlist`` maps the rest of the build with both engine modules left as black boxes, and ``make
+   synth-timing`` times it with the models in place of the 16 engines. The paths between an engine and the units
+   around it are therefore timed through the model, with the logic on both sides.
+
+The summary of the large build adds each engine's cells, area and macros once per instance, and takes the engine loop
+groups from the engine runs. The worst setup slack of the build is the lower of the run of the rest and the paths
+inside each engine (groups ``clk``, ``macro_read``, ``macro_write`` and the loops). The engine runs' ``in2reg`` and
+``reg2out`` groups time the engine ports against the port budgets of ``syn/rsc.sdc``, which do not hold inside the
+build, so they are left out of that figure. The buffering of an engine does not see the load of the units around it.
 
 ``scripts/synth_report.py`` writes the summary to ``build/synth/<BUILD>/summary.rpt`` and fails the target on a
 missing, cut or unreadable report. It lists the cells and area of each unit, the macros, the worst setup slack of each
@@ -64,21 +85,30 @@ Every script reads the single-port macro views from the platform and the dual-po
 PDK's liberty files of the dual-port macro give ``max_capacitance`` in pF already, so ``syn/sta.tcl`` reads them as
 they are.
 
-You can synthesize and time one engine before the whole build from its layout top, whose file in ``syn/units/`` the
-target adds to the file list. For example ``make synth BUILD=large TOP=rsc_siso_engine_pnr TOP_PARAMS="STEPS=2"
-OUT=build_siso`` maps the SOVA engine at two steps a clock, and ``TOP=rsc_map_engine_pnr`` the max-log-MAP engine. The
-report then lists the units that the top holds and leaves out the units of ``rsc_top``.
+You can synthesize and time one unit on its own from its layout top, whose file in ``syn/units/`` the target adds to
+the file list, into ``build/synth/<BUILD>/<top>/``. For example ``make synth BUILD=large TOP=rsc_siso_engine_pnr
+TOP_PARAMS="STEPS=2"`` maps the SOVA engine at two steps a clock, as the first step of the large build does, and
+``TOP=rsc_map_engine_pnr`` the max-log-MAP engine. The report then lists the units that the top holds and leaves out
+the units of ``rsc_top``.
 
-Both builds meet timing with no failing path. The small build of this tree (``make synth BUILD=small``) has 5.136 ns
-of worst setup slack, 505,845 cells and 22 macros, and the large build (``make synth BUILD=large``) has 6.486 ns, 1,739,648 cells and 66 macros. In both the closest
-paths run from the LLR store macros into the store's read registers. The max-log-MAP engine's recursion loops have
-6.845 ns of slack and its LLR stage 9.541 ns in the small build, and one engine takes 70,060 cells (1.48 mm^2), about
-half the cells of a SOVA engine, so it adds about 560,000 cells to the large build. The run times below were measured
-on a loaded 8-core machine.
+Both builds meet timing with no failing path. The small build (``make synth BUILD=small``) has 5.100 ns of worst setup
+slack, 509,772 cells and 22 macros. Its closest paths run from the LLR store macros into the store's read registers, and
+its loops have 7.984 ns (add-compare-select), 9.545 ns and 10.380 ns (reliability update and hard decisions) and 7.729
+ns (max-log-MAP recursions). The large build at two steps a clock (``make synth BUILD=large``) has 2.634 ns of worst
+setup slack, 4,287,414 cells and 50 macros. Its closest path is in the max-log-MAP engine, from the engine's registered
+trellis memory (``nu``) into the forward recursion's metrics, through 73 levels of logic. The SOVA engine has 5.974 ns
+on the radix-4 add-compare-select loop of its metric manager (52 levels), 7.082 ns and 8.487 ns into the reliability
+update and the hard decisions, and 9.617 ns into the output calculation. In the rest of the build the closest paths run
+from the LLR store macros into the store's read registers (6.236 ns), and every path into an engine port has at least
+12.759 ns.
+
+The run times below were measured on an 8-core machine shared with other builds, tests and two layouts. Each step ran
+beside at most one other step of this list or the gate-level compile. The steps of the large build were started one at
+a time with the targets that ``make synth BUILD=large`` calls, the max-log-MAP engine first.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 18 14 24
+   :widths: 36 14 14 12 24
 
    * - Step
      - Build
@@ -86,34 +116,65 @@ on a loaded 8-core machine.
      - Time
      - Measured by
    * - ``make synth-netlist`` (Yosys)
-     - large
-     - about 1.2 GB
-     - 43 min
-     - ``make synth BUILD=large``
-   * - ``make synth-netlist`` (Yosys)
      - small
-     - about 1.2 GB
-     - 33 min
+     - 1.2 GB
+     - 16 min
      - ``make synth BUILD=small``
    * - ``make synth-timing`` (OpenROAD)
-     - large
-     - 6.1 GB
-     - 78 min
-     - ``make synth BUILD=large``
-   * - ``make synth-timing`` (OpenROAD)
      - small
-     - 2.0 GB
-     - 30 min
+     - 2.7 GB
+     - 13 min
      - ``make synth BUILD=small``
+   * - ``make synth-netlist``, SOVA engine
+     - large
+     - 1.5 GB
+     - 23 min
+     - ``make synth BUILD=large``
+   * - ``make synth-timing``, SOVA engine
+     - large
+     - 1.8 GB
+     - 39 min
+     - ``make synth BUILD=large``
+   * - ``make synth-model``, SOVA engine
+     - large
+     - 1.5 GB
+     - 29 min
+     - ``make synth BUILD=large``
+   * - ``make synth-netlist``, max-log-MAP engine
+     - large
+     - 0.3 GB
+     - 2 min
+     - ``make synth BUILD=large``
+   * - ``make synth-timing``, max-log-MAP engine
+     - large
+     - 1.1 GB
+     - 3 min
+     - ``make synth BUILD=large``
+   * - ``make synth-model``, max-log-MAP engine
+     - large
+     - 0.9 GB
+     - 3 min
+     - ``make synth BUILD=large``
+   * - ``make synth-netlist``, the rest
+     - large
+     - 1.6 GB
+     - 12 min
+     - ``make synth BUILD=large``
+   * - ``make synth-timing``, the rest
+     - large
+     - 1.1 GB
+     - 1 min
+     - ``make synth BUILD=large``
 
 The table below gives the standard cells after mapping and before buffering, counted once per instance with everything
-below it. Both builds are from the same earlier tree (``make synth BUILD=large`` and ``make synth BUILD=small``). Units
-whose RTL did not change have differed by up to 1.6 % between runs on different trees, and the cause was not looked
-into.
+below it, from ``make synth BUILD=small`` and ``make synth BUILD=large`` of this tree. The large build's figures are
+the sums of its split runs. At two steps a clock the max-log-MAP engine holds each window bank, the alpha buffer and
+the output buffer as two buffers of 16 entries, one for each index within a group of two steps, so the large build's
+rows of these buffers give one of the two.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 36 16 16 16 16
 
    * - Unit
      - Small build cells
@@ -121,78 +182,121 @@ into.
      - Large build cells
      - Large build area (mm^2)
    * - SISO engine, one of S
-     - 129,842
+     - 129,052
      - 1.74
-     - 129,824
-     - 1.74
+     - 325,854
+     - 3.83
    * - metric manager
-     - 7,202
+     - 7,642
      - 0.09
-     - 7,363
-     - 0.09
+     - 45,639
+     - 0.57
+   * - radix-4 add-compare-select, one a state
+     -
+     -
+     - 1,476
+     - 0.02
    * - hard decision traceback
      - 9,222
      - 0.16
-     - 9,222
-     - 0.16
+     - 17,153
+     - 0.25
    * - reliability update
-     - 109,017
-     - 1.38
-     - 108,838
-     - 1.38
+     - 107,551
+     - 1.37
+     - 253,335
+     - 2.83
    * - output calculation
-     - 1,723
-     - 0.02
-     - 1,723
-     - 0.02
+     - 1,958
+     - 0.03
+     - 4,157
+     - 0.06
+   * - max-log-MAP engine, one of S
+     - 71,221
+     - 1.38
+     - 186,222
+     - 2.80
+   * - recursion, backward form (acquisition and backward pass), each
+     - 8,084
+     - 0.09
+     - 40,873
+     - 0.49
+   * - recursion, forward form
+     - 7,415
+     - 0.09
+     - 39,839
+     - 0.47
+   * - LLR stage
+     - 17,697
+     - 0.23
+     - 18,063
+     - 0.23
+   * - window bank, each
+     - 3,639
+     - 0.10
+     - 1,588
+     - 0.05
+   * - alpha buffer, each
+     - 10,745
+     - 0.33
+     - 5,218
+     - 0.17
+   * - output buffer, each
+     - 3,302
+     - 0.10
+     - 1,549
+     - 0.05
+   * - extrinsic array, each of two
+     - 489
+     - 0.01
+     - 2,852
+     - 0.06
    * - decoder, all engines
-     - 284,900
-     - 3.87
-     - 1,092,056
-     - 14.81
+     - 426,499
+     - 6.63
+     - 4,196,099
+     - 54.51
    * - receive path
-     - 24,579
+     - 24,592
      - 0.39
-     - 25,612
-     - 0.41
+     - 28,249
+     - 0.47
    * - job engine
-     - 14,421
+     - 14,545
      - 0.27
-     - 14,589
+     - 14,524
      - 0.27
    * - AXI manager
-     - 1,999
+     - 2,008
      - 0.04
-     - 1,999
+     - 2,008
      - 0.04
    * - register file
-     - 29,413
+     - 29,507
      - 0.53
-     - 31,521
+     - 33,860
      - 0.63
    * - encoder
-     - 12,564
+     - 12,621
      - 0.20
-     - 12,465
+     - 12,674
      - 0.20
    * - whole design
-     - 367,876
-     - 5.30
-     - 1,178,242
-     - 16.35
+     - 509,772
+     - 8.06
+     - 4,287,414
+     - 56.13
    * - SRAM macros
      - 22
      - 2.93
-     - 66
-     - 3.82
+     - 50
+     - 5.93
 
-Two changes of this tree show in these ``make synth`` figures. The slots of the register file no longer hold CRC column
-matrices, which the job engine now derives for each job, so the register file went from 56,759 cells (1.29 mm^2) to
-31,521 (0.63 mm^2) in the large build and from 50,351 (1.22 mm^2) to 29,413 (0.53 mm^2) in the small one. The job engine
-went from 17,966 cells (0.37 mm^2) to 14,589 (0.27 mm^2) in the large build and from 17,928 (0.37 mm^2) to 14,421
-(0.27 mm^2) in the small one. The large build's decision memory moved from flops to 16 SRAM macros, which took the
-decoder from 1,210,263 cells (17.65 mm^2) and 32 macros to 1,092,056 cells (14.81 mm^2) and 32 more macros, and the
-whole large build from 19.96 mm^2 of cells and 3.02 mm^2 of macros to 16.35 mm^2 and 3.82 mm^2.
+At two steps a clock the SOVA engine grows from 129,052 to 325,854 cells, most of it in the reliability update
+(253,335 cells), whose exchange applies two updates a clock. The max-log-MAP engine grows from 71,221 to 186,222 cells,
+most of it in its three recursions. The large build at one step a clock, on an earlier tree with both engines, had
+1,739,648 cells (28.16 mm^2) and 66 macros (3.82 mm^2). At two steps its frame and extrinsic banks are 32 dual-port
+macros in place of 48 single-port ones, beside the 16 macros of the decision memory and the 2 of the encoder.
 
 ``rsc_ram`` maps an array of more than 4,096 stored bits (data and parity) to SRAM macros and a smaller one to flops,
 unless its instance sets ``MAPPING`` to ``"macro"``, which asks for macros at any size. ``rsc_ram_macro`` then picks the
@@ -271,8 +375,8 @@ delay of 4.0 ns and a minimum delay of 0.5 ns. A setting that differs between un
 variable named after the layout top, such as ``DIE_SIDE_rsc_encoder_pnr``, and ``PNR_STEP=place`` stops the run after
 placement.
 
-The full design is far past 40,000 cells (about 130,000 cells per SISO engine and 1.18 million for the large build, see
-the section Synthesis and timing), so ``make pnr`` lays it out one unit at a time from the one config in
+The full design is far past 40,000 cells (about 326,000 cells per SISO engine and 4.3 million for the large build at
+two steps a clock, see the section Synthesis and timing), so ``make pnr`` lays it out one unit at a time from the one config in
 ``syn/config.mk`` and the one SDC in ``syn/rsc.sdc``. ``DESIGN`` names the unit's layout top in ``syn/units/``, such
 as ``rsc_frame_sync_pnr``. Each layout top has flat ports, because the flow's frontend refuses interface ports at the
 top, and it sets the large build's parameters (S = 8) unless this section says otherwise. ``DESIGN_PARAMS`` overrides
@@ -851,8 +955,10 @@ Every test is run and reported, and the target fails when any of them fails.
 
 A test is stopped after ``GATE_TEST_SECONDS`` (3600 s unless you set it). The compile is held to 8 GB of virtual
 memory per process (``GATE_SIM_MEMORY_KB``) and three compiler jobs (``GATE_SIM_JOBS``). The figures below were
-measured by ``make gate-sim`` on a loaded 8-core machine. Both tests pass, each in the same cycle count as in RTL
-simulation.
+measured by ``make gate-sim`` of this tree on the netlist of ``make synth BUILD=small``, on a loaded 8-core machine.
+Both tests pass, each in the same cycle count as in RTL simulation. The large build's netlist was not simulated,
+because its split synthesis leaves three netlists and its compile is expected to need more than the 8 GB limit (see
+Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -863,23 +969,21 @@ simulation.
      - Peak memory
      - Cycles
    * - ``syn/gate.tcl``
-     - 2 min 49 s
-     - 2.3 GB
+     - 3 min 25 s
+     - 2.8 GB
      -
    * - Verilator compile
-     - 29 min 11 s
-     - 4.8 GB
+     - 17 min 5 s
+     - 6.6 GB
      -
    * - ``top_desc_err``
-     - 22 s
+     - 18 s
      -
      - 4,518
    * - ``top_decode_single``
-     - 87 s
+     - 104 s
      -
      - 18,065
-
-About 23 minutes of the compile are spent in Verilator itself and 6 minutes in the C++ at -O0.
 
 ``make gate-reset`` starts the same netlist from X in Icarus with the IHP cell and SRAM models and fails when any output
 port of ``rsc_top`` is X or Z in the 32 clocks after reset. Every port of ``rsc_top`` is known. Both targets take the

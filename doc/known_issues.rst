@@ -75,13 +75,6 @@ Two steps a clock
        ``dp_general_first_iteration`` expects the correction pass to write one position of every bank a clock over W
        clocks, where at two steps it writes two in 1,025 clocks. Both are testbench timing written for one step a
        clock and are listed in ``dv/tests/known_failures.list`` until their expectations take ``STEPS`` into account.
-   * - The large build at two steps a clock has not been synthesized or timed as a whole.
-     - ``make elab`` passes both builds, the large one at ``STEPS`` = 2 with 32 dual-port macros. The SOVA engine
-       alone at two steps a clock (``make synth BUILD=large TOP=rsc_siso_engine_pnr TOP_PARAMS="STEPS=2"``) has
-       325,854 cells (3.83 mm^2, the reliability update 253,335) and 5.974 ns of worst setup slack, on the metric
-       manager's add-compare-select (52 levels). The register exchange has 7.082 ns (reliability update) and
-       8.487 ns (hard decisions), and the output calculator 9.617 ns. The max-log-MAP engine alone and the whole
-       large build had no timing results on this tree yet. Timing is before placement and without wire delay.
    * - The formal proofs of the metric manager and the max-log-MAP recursion run at one step a clock.
      - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
        minutes and were stopped. Normalization at two steps rests on the bound assertions of ``rsc_metric_radix4_chk``
@@ -197,13 +190,15 @@ Implementation and sign-off
      - Reason and status
    * - Timing with wires is known only unit by unit.
      - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. The
-       large build meets 64 MHz there with 6.487 ns of setup slack and the small build with 5.136 ns. Wire delay, the
+       large build meets 64 MHz there with 2.634 ns of setup slack and the small build with 5.100 ns. Wire delay, the
        reset net and hold at both corners are checked only by ``make pnr``, one unit at a time against the port
-       budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires.
+       budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires. The recursions of the
+       max-log-MAP engine at two steps a clock leave the least margin for wires, 2.634 ns through 73 levels of logic,
+       and no unit at two steps a clock has been laid out.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
-       with 6.487 ns of slack, and the decision memory read has 7.996 ns (``make synth BUILD=large``). The margin left
+       with 6.236 ns of slack, and the decision memory read has 7.996 ns (``make synth BUILD=large``). The margin left
        for wires is checked only after placement. The routed LLR store of this tree has 2.017 ns of setup slack at
        the slow corner (``make pnr DESIGN=rsc_llr_store_pnr``), where its layout before the read data was registered
        had 0.112 ns from a macro to an output port.
@@ -224,10 +219,13 @@ Implementation and sign-off
        and their Verilator builds added most of the time since the run of 50 min 58 s of the previous tree. Its
        coverage step failed on five two-step cover points that were not yet listed, and ``make coverage`` passed on
        the same data once they were. The run was not repeated, and its time on 2 cores was not measured.
-   * - ``make synth BUILD=large`` has no figures of this tree.
-     - The timing step of the run on the tree with the ID register's ``STEPS`` field was ended by the kernel's
-       out-of-memory kill at 7 GB while other builds shared the machine, and the run was not repeated on this tree.
-       The README's large-build synthesis figures are from the tree before the ``STEPS`` parameter.
+   * - The large build is synthesized and timed in three runs, not as one netlist.
+     - The one-step large build of 1.7 million cells took 6.1 GB in OpenROAD, so its four million cells at two steps
+       are estimated at about 15 GB, more than a shared machine leaves free. ``make synth BUILD=large`` therefore maps
+       and times each engine once and the rest of the build with timing models of the engines (Implementation,
+       section Synthesis and timing). Every path is timed, those across an engine's ports
+       through its model. The buffering inside an engine does not see the load of the units around it, and the model
+       is of the slow corner alone, so the figures of the boundary paths are those of the model.
    * - The units whose RTL took the ``STEPS`` parameter were not laid out again at ``STEPS`` = 1.
      - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
        iteration controller's layout top and the max-log-MAP recursion changed their logic even at one step a clock
@@ -246,9 +244,9 @@ Implementation and sign-off
        slot record. The cause of the difference between the builds was not traced. Either build is repeatable, so
        a failure is reproduced with the build and seed that showed it.
    * - ``make gate-sim`` builds the netlist model at ``-O0`` and does not check the size of its generated C++.
-     - The 8 MB check and the ``-O1`` build are in ``scripts/run_tests.py``, which ``make gate-sim`` does not use. Its
-       netlist of cell functions was not sized against the check, and the gate-level testbench was not compiled
-       again after the top-level tests moved into class methods.
+     - The 8 MB check and the ``-O1`` build are in ``scripts/run_tests.py``, which ``make gate-sim`` does not use. In
+       the ``make gate-sim`` run of this tree the largest generated file was 1.9 MB, so the netlist would pass the
+       check, but the target does not apply it.
    * - The reliability update passes only with its third run's settings.
      - Its first two runs of ``make pnr DESIGN=rsc_rtu_pnr``, at 35 % utilization and a placement density of 0.6, did
        not finish detailed routing (7,215 violations after the second pass of the better one). Each bit of
@@ -284,6 +282,14 @@ Implementation and sign-off
        give the worker count of their runs.
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point
        (576 and 672 in those runs) depends on ``--workers``, which the commands leave at the machine's core count.
+   * - The netlist of the large build has not been simulated at gate level.
+     - ``make gate-sim`` and ``make gate-reset`` ran on the small build's netlist. The large build's synthesis leaves
+       three netlists, the rest of the build and one for each engine, and both engine netlists hold their own
+       ``rsc_acs``, ``rsc_acs_radix4`` and ``rsc_min_tree``, so they must be renamed before the three can be read
+       together. Joined, they would hold 467,060 cell instances with each module counted once, 1.8 times the small
+       build's 254,772, whose compile took 17 minutes and 6.6 GB. The compile of the large netlist is therefore
+       expected to pass the 8 GB limit of ``GATE_SIM_MEMORY_KB``. This is an estimate from the counts and was not
+       tried.
    * - The gate-level testbench of ``make gate-sim`` has no bound checkers and no extrinsic monitor, and only
        ``top_desc_err`` and ``top_decode_single`` are run on the netlist.
      - Both bind into the RTL hierarchy, which the netlist does not have. The tests check their completions, error
