@@ -302,11 +302,9 @@ task automatic test_throughput_gen();
     post(job, 1'b0);
   end
   ring_tail();
-  for (int i = 0; i < int'(count); i++) begin
-    wait_done(i, 400_000);
-    note($sformatf("job %0d done, fetched at %0d", i, jobs[i].fetch_cycle));
-  end
+  wait_back_to_back(count);
   reap(count);
+  report_latency(count);
   cycles_per_job = real'(jobs[count-1].done_cycle - jobs[0].done_cycle) / real'(count - 1);
   mbits = real'(cfg.k) * 64.0 / cycles_per_job;
   $display("throughput: %0.0f cycles per job with inner code %s, %0.2f Mbit/s at 64 MHz, target %0.1f Mbit/s",

@@ -903,6 +903,37 @@ task automatic test_reset_mid();
   check_frame(frames_before, frame, 1'b0, "encode after reset");
 endtask
 
+// Wait for back-to-back jobs. A job is timed from its descriptor fetch to its completion write when its frame
+// was captured before the job ahead of it completed, so that it never waits for its frame.
+bit latency_timed[$];
+
+task automatic wait_back_to_back(int unsigned count);
+  latency_timed = {};
+  latency_timed.push_back(1'b0);
+  for (int i = 0; i < int'(count); i++) begin
+    if (i + 1 < int'(count)) begin
+      wait_frames(i + 2, "frame of the next job");
+      latency_timed.push_back(jobs[i].done_cycle == 0);
+    end
+    wait_done(i, 400_000);
+    note($sformatf("job %0d done, fetched at %0d, completion written at %0d", i, jobs[i].fetch_cycle,
+                   jobs[i].done_cycle));
+  end
+endtask
+
+// Print the latency of every timed job
+task automatic report_latency(int unsigned count);
+  int unsigned timed = 0;
+  for (int i = 0; i < int'(count); i++) begin
+    if (latency_timed[i]) begin
+      $display("latency: job %0d, %0d cycles from descriptor fetch to completion write", i,
+               jobs[i].done_cycle - jobs[i].fetch_cycle);
+      timed++;
+    end
+  end
+  if (timed == 0) note("latency: no job had its frame before the job ahead of it completed, none timed");
+endtask
+
 // Back-to-back decodes at K = 8192, rate 1/2, exactly 8 iterations
 task automatic test_throughput();
   slot_t cfg = make_slot(8192, 1, 16'h3, 2);
@@ -922,11 +953,9 @@ task automatic test_throughput();
     post(job, 1'b0);
   end
   ring_tail();
-  for (int i = 0; i < int'(count); i++) begin
-    wait_done(i, 400_000);
-    note($sformatf("job %0d done, fetched at %0d", i, jobs[i].fetch_cycle));
-  end
+  wait_back_to_back(count);
   reap(count);
+  report_latency(count);
   cycles_per_job = real'(jobs[count-1].done_cycle - jobs[0].done_cycle) / real'(count - 1);
   mbits = real'(cfg.k) * 64.0 / cycles_per_job;
   $display("throughput: %0.0f cycles per job, %0.2f Mbit/s at 64 MHz, target %0.1f Mbit/s", cycles_per_job, mbits,
