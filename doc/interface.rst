@@ -6,8 +6,8 @@ roller-sccc is one synchronous block with a single clock (``clk``, 64 MHz) and a
 to the modulator, a 64-bit AXI4 manager reads descriptors and data and writes decoded data and completions, and a 32-bit
 APB4 subordinate holds the registers. Firmware loads the trellises and code configuration slots through APB, posts jobs
 as descriptors in a submission ring in memory and reaps one completion per job from a completion ring. The block is built
-with ``S = 8`` engines (large build) or ``S = 2`` (small build). Every value below that depends on the build is given for
-both.
+with ``S = 8`` engines taking two trellis steps a clock (large build) or ``S = 2`` engines taking one (small build).
+Every value below that depends on the build is given for both.
 
 The bit-exact behaviour of the code, the encoder and the decoder is defined in the Decoding algorithm document. This
 document defines what you see at the ports and registers.
@@ -189,9 +189,16 @@ Address  Register        Access  Reset   Bits     Field              Description
 0x018    ``HALT_CLEAR``  WO      none    [0]      ``CLEAR``          1 releases the halt
 =======  ==============  ======  ======  =======  =================  ==========================================
 
-Bits [15:8] together form the ``VERSION`` field, which reads 0x11 for release 1.1. ``STEPS`` is 1 in the small build
-and in the large build of release 1.1, so ``ID`` reads 0x5CCC1118 on the large build and 0x5CCC1112 on the small build.
-A large build with two-step engines reads 0x5CCC1128.
+Bits [15:8] together form the ``VERSION`` field, which reads 0x11 for release 1.1. ``ENGINES`` and ``STEPS`` tell
+firmware which build it drives. The register header gives their positions as ``RSC_ID_ENGINES_SHIFT`` and
+``RSC_ID_STEPS_SHIFT`` with the masks beside them.
+
+=====  ===========  =========  ==============
+Build  ``ENGINES``  ``STEPS``  ``ID``
+=====  ===========  =========  ==============
+large  8            2          0x5CCC1128
+small  2            1          0x5CCC1112
+=====  ===========  =========  ==============
 
 Clearing ``CTRL.ENABLE`` stops further descriptor fetches. A job already in flight runs to its completion. Clearing
 ``CTRL.RX_ENABLE`` drops the stream ready signals at the next cycle. The synchronizer keeps its state and its captured
@@ -637,6 +644,50 @@ Rate    ``P``   Mask      Largest ``K``, ``S = 8``         Largest ``K``, ``S = 
 
 At rate 1/2 ``N = 2(K + 4)``, so every ``K`` that is a multiple of 4 is legal on the large build and every ``K`` is
 legal on the small build.
+
+Throughput and latency
+----------------------
+
+The figures below were measured on DECODE jobs at K = 8,192 and rate 1/2 with CRC-24, the (7,5) outer code, exactly 8
+iterations (``max_iter`` 8 and no stop condition), memory that answers reads and writes 40 cycles after the request,
+and frames that arrive in 16,456 clocks each (16,392 symbols and the marker). Throughput counts the ``K`` bits of a
+job at 64 MHz over the cycles between the completion writes of back-to-back jobs. The large build decodes a job in
+fewer clocks than its frame takes to arrive, so its jobs complete at the frame rate whatever the code. The accumulator
+is the inner code 1/(1 + D), and the general code is (1 + D^2)/(1 + D + D^2). SOVA uses the Hagenauer rule.
+
+=====  ===========  ===========  ==============  ============  ==========  ===============================================
+Build  Algorithm    Inner code   Cycles per job  Throughput    Target      Measured by
+=====  ===========  ===========  ==============  ============  ==========  ===============================================
+large  SOVA         accumulator  16,456          31.86 Mbit/s  18 Mbit/s   ``make test BUILD=large TEST=top_throughput_large``
+large  max-log-MAP  accumulator  16,456          31.86 Mbit/s  18 Mbit/s   ``make test BUILD=large TEST=top_throughput_large_map``
+large  SOVA         general      16,456          31.86 Mbit/s  18 Mbit/s   ``make test BUILD=large TEST=top_throughput_large_gen``
+large  max-log-MAP  general      16,456          31.86 Mbit/s  18 Mbit/s   ``make test BUILD=large TEST=top_throughput_large_map_gen``
+small  SOVA         accumulator  100,023         5.24 Mbit/s   4.8 Mbit/s  ``make test BUILD=small TEST=top_throughput_small``
+small  max-log-MAP  accumulator  101,743         5.15 Mbit/s   4.8 Mbit/s  ``make test BUILD=small TEST=top_throughput_small_map``
+small  SOVA         general      108,225         4.84 Mbit/s   4.8 Mbit/s  ``make test BUILD=small TEST=top_throughput_small_gen``
+small  max-log-MAP  general      109,937         4.77 Mbit/s   4.8 Mbit/s  ``make test BUILD=small TEST=top_throughput_small_map_gen``
+=====  ===========  ===========  ==============  ============  ==========  ===============================================
+
+The last row misses its target (Known issues, section Restrictions of the code family).
+
+Latency is counted from the handshake of the descriptor read request (``m_axi_arvalid`` and ``m_axi_arready``) to
+the handshake of the completion write response (``m_axi_bvalid`` and ``m_axi_bready``), for a job whose frame is
+captured before its descriptor is fetched. On the large build each job is posted once its frame has been captured.
+On the small build the figure is that of the second and third jobs of the throughput runs, whose frames were captured
+before the job ahead of them completed.
+
+=====  ===========  ===========  =======  ===========  ===================================================
+Build  Algorithm    Inner code   Cycles   At 64 MHz    Measured by
+=====  ===========  ===========  =======  ===========  ===================================================
+large  SOVA         accumulator  13,482   210.7 us     ``make test BUILD=large TEST=top_steps_throughput``
+large  max-log-MAP  accumulator  14,442   225.7 us     ``make test BUILD=large TEST=top_steps_throughput_map``
+large  SOVA         general      14,519   226.9 us     ``make test BUILD=large TEST=top_steps_throughput_gen``
+large  max-log-MAP  general      15,471   241.7 us     ``make test BUILD=large TEST=top_steps_throughput_map_gen``
+small  SOVA         accumulator  100,019  1,562.8 us   ``make test BUILD=small TEST=top_throughput_small``
+small  max-log-MAP  accumulator  101,739  1,589.7 us   ``make test BUILD=small TEST=top_throughput_small_map``
+small  SOVA         general      108,221  1,691.0 us   ``make test BUILD=small TEST=top_throughput_small_gen``
+small  max-log-MAP  general      109,933  1,717.7 us   ``make test BUILD=small TEST=top_throughput_small_map_gen``
+=====  ===========  ===========  =======  ===========  ===================================================
 
 Concurrent requests
 -------------------
