@@ -974,8 +974,9 @@ variable with a blocking assignment while a monitor writes it with a nonblocking
 (``BLKANDNBLK``) once it runs from a class method, so such a test clears the variable with a nonblocking assignment.
 
 A test passes only when it exits with 0, prints a line starting with ``PASS``, and prints no line containing ``FAIL``,
-``%Error`` or ``%Fatal``. A test named in ``dv/tests/known_failures.list`` is reported as XFAIL or XPASS and does not
-fail the run.
+``%Error`` or ``%Fatal``. A test named in ``dv/tests/known_failures.list`` that runs is reported as XFAIL or XPASS and
+does not fail the run. When it does not build, times out, crashes or cannot make its vectors, it fails the run like any
+other test.
 
 Mutants are one-line faults kept in ``dv/mutants/mutants.tsv``. ``dv/mutants/draw_mutants.py`` adds rows to the table
 (``--dry-run`` shows them first), and each row is run against the test it names, drawn as the one that

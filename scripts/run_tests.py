@@ -394,7 +394,9 @@ def main():
     shown = set()
     for test, (verdict, reason, seconds, log, kind) in schedule(groups, parallel, compiler,
                                                                  args, say):
-        if test.name in known:
+        # A known failure is expected to run and fail its checks. A compile error, a time-out, a crash or
+        # missing vectors mean that it did not run, and they fail the run as for any other test.
+        if test.name in known and (verdict == "PASS" or kind == "fail"):
             verdict = "XFAIL" if verdict == "FAIL" else "XPASS"
         results[test.name] = (verdict, reason, seconds, log, kind)
         say(f"{test.name}: {verdict} {reason}".rstrip())
