@@ -68,7 +68,7 @@ module tb_regfile #(
 
   rsc_regfile #(
       .S    (S),
-      .STEPS(1)
+      .STEPS(STEPS)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -190,7 +190,7 @@ module tb_regfile #(
 
   function automatic void build_map();
     regs.delete();
-    add_reg(REG_ID, ACC_RO, 32'h5CCC_1110 | 32'(S), 32'h0);
+    add_reg(REG_ID, ACC_RO, 32'h5CCC_1100 | 32'(STEPS << 4) | 32'(S), 32'h0);
     add_reg(REG_CTRL, ACC_RW, 32'h0, 32'h3);
     add_reg(REG_STATUS, ACC_RO, 32'h0, 32'h0);
     add_reg(REG_IRQ_STATUS, ACC_W1C, 32'h0, 32'h1F);
@@ -303,6 +303,8 @@ module tb_regfile #(
             data,
             regs[i].reset_value
             ));
+      if (regs[i].address == REG_ID)
+        $display("access: ID reads 0x%08h, S = %0d, STEPS = %0d", data, S, STEPS);
     end
 
     $display("access: every word address against the map");
