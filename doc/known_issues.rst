@@ -69,12 +69,6 @@ Two steps a clock
        general code costs about 65 cycles more an iteration in both algorithms. At 8 iterations it takes 14,519
        (SOVA) and 15,471 (max-log-MAP) cycles, above the budgets of 13,960 and 14,730 but below the 16,456 clocks of a
        frame that ``top_steps_throughput_gen`` and ``top_steps_throughput_map_gen`` assert.
-   * - ``dp_abort`` and ``dp_general_first_iteration`` fail on the large build at two steps a clock.
-     - Both compare every value with the model without a mismatch. ``dp_abort`` aborts at cycle 3,000, which at two
-       steps a clock comes after its job has completed, and the ``+pass_clocks`` check of
-       ``dp_general_first_iteration`` expects the correction pass to write one position of every bank a clock over W
-       clocks, where at two steps it writes two in 1,025 clocks. Both are testbench timing written for one step a
-       clock and are listed in ``dv/tests/known_failures.list`` until their expectations take ``STEPS`` into account.
    * - The large build at two steps a clock has not been synthesized or timed as a whole.
      - ``make elab`` passes both builds, the large one at ``STEPS`` = 2 with 32 dual-port macros. The SOVA engine
        alone at two steps a clock (``make synth BUILD=large TOP=rsc_siso_engine_pnr TOP_PARAMS="STEPS=2"``) has
@@ -86,12 +80,6 @@ Two steps a clock
      - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
        minutes and were stopped. Normalization at two steps rests on the bound assertions of ``rsc_metric_radix4_chk``
        and of the recursion's checker in simulation. The interleaver's two-step proofs run in ``make formal``.
-   * - No datapath test at two steps a clock makes a merged write of two steps to one ``E_i2o`` word.
-     - ``rsc_dp_tb`` counts the same-word ``E_i2o`` write pairs, and every ``dp_*_steps2`` test reported none
-       (``make test BUILD=large SEED=1``). ``a_merged_lanes_apart`` of ``rsc_ext_mem_chk`` therefore sees merged pairs
-       only in ``ram_dual``, where the testbench makes them, and in the inner-order ``E_o2i`` writes of the first
-       inner half of a general code. Whether the inner schedule can make such an ``E_i2o`` pair at all was not
-       worked out.
    * - A max-log-MAP result of a step that came alone in the middle of a stream leaves in the slot counted from the
        stream's first step, not in the slot of its step.
      - Only the outer half has such single steps (gearbox bubbles), and ``rsc_out_gearbox`` packs results in step

@@ -347,6 +347,11 @@ Test                            What it checks
                                 vector script fails when the two codes decode a frame alike
 ==============================  =========================================================================================
 
+The throughput runs (``top_throughput_<build>`` and its ``_gen``, ``_map`` and ``_map_gen`` variants) also print a
+latency line for every job whose frame was captured before the job ahead of it completed, with the cycles from its
+descriptor fetch to the response of its completion write. On the small build every job after the first is timed
+(Interface specification, section Throughput and latency).
+
 Interface statements
 --------------------
 
@@ -443,14 +448,13 @@ Two steps a clock
 -----------------
 
 Every unit between the memories and the engines has a build parameter ``STEPS``, the trellis steps that each engine
-takes per clock, and is written for ``STEPS`` = 1 and 2. Both shipped builds still elaborate ``STEPS`` = 1
-(``BUILD_STEPS`` in ``scripts/run_tests.py``), so ``make test`` runs every test of ``rsc_tb_top``, and every unit test
-without a setting of its own, at one step a clock. The two-step logic of the large build is therefore checked only by
-the unit and datapath tests below.
+takes per clock, and is written for ``STEPS`` = 1 and 2. The large build elaborates ``STEPS`` = 2 and the small build
+``STEPS`` = 1 (``BUILD_STEPS`` in ``scripts/run_tests.py``), so ``make test BUILD=large`` runs every test of
+``rsc_tb_top``, and every unit test without a setting of its own, at two steps a clock.
 
-A test runs at two steps a clock when its registry line carries ``-GSTEPS=2``. The runner takes every field that begins
-with ``-G`` as a compile parameter of that test and passes it to Verilator after the build's own ``-GSTEPS``, so the
-test's value wins. Such a test is compiled apart from the other tests of its testbench. Every two-step test is
+The tests below also set ``STEPS`` = 2 in their registry line with ``-GSTEPS=2``. The runner takes every field that
+begins with ``-G`` as a compile parameter of that test and passes it to Verilator after the build's own ``-GSTEPS``, so
+the test's value wins. Such a test is compiled apart from the other tests of its testbench. Every two-step test is
 registered for the large build only, and its name ends in ``_steps2``, or in ``_dual`` for the RAM and receive tests.
 ``map_steps`` is the one exception. The expected values are the model's one-step results, because the two-step
 engines must match them value for value.
@@ -485,7 +489,28 @@ Test                            What it checks
                                 92, 1,020, 8,188 and 8,192 at every rate, the general inner codes, stop on stable
                                 decisions, an abort, and parity errors in ``E_i2o`` (one of them in a word that only
                                 port B reads) and in lane 1 of ``E_o2i``
+``dp_merged_steps2``,           ``E_i2o`` writes of the two steps of a clock to one word of every bank, which the
+``dp_merged_gen_map_steps2``    array merges. The count of such pairs in every completed inner half must equal the
+                                count found from the interleaver (see below), and the merge cover point of
+                                ``rsc_ext_mem_cov`` on ``E_i2o`` must hold in some clock
 ==============================  ======================================================================================
+
+In an inner half at two steps a clock every lane writes ``E_i2o[pi(tW + j)]`` on port A and ``E_i2o[pi(tW + j + 1)]``
+on port B in one clock, for every even local offset ``j``. The offset ``pi(tW + j) mod W`` is the same for every lane,
+and the lanes of a step write every bank once, so the two writes of a clock meet in one word of every bank exactly
+when ``pi(j) mod W`` and ``pi(j + 1) mod W`` are ``2u`` and ``2u + 1`` in either order. The correction pass of a general
+code pairs its writes in the same way. Whether this happens depends on ``f1`` and ``f2``. With the interleavers that
+the model draws for ``SEED`` = 1 it never happens in the other datapath tests, and at K = 8,192 and rate 1/2 (W = 2,049,
+where ``f2`` is a multiple of 4,098) it happens only when ``f1 mod W`` is 1 or 2,048. With ``f1`` = 795 and
+``f2`` = 1,678 at K = 1,020 the pairs ``j`` = 58, 122, 186 and 250 meet, which gives 32 merged writes in every inner
+half of ``dp_merged_steps2`` and ``dp_merged_gen_map_steps2`` (``+merged_per_half=32``).
+
+``dp_abort`` aborts once each lane has taken about half of the steps it owns in the outer half of iteration 3, that is
+``(K + 4) / (2 S STEPS)`` clocks after that half starts, and expects ABORTED with ``iters_used`` 2. With
+``+pass_clocks`` (``dp_general_first_iteration``) the testbench times the boundary chain and the correction pass
+against the clocks of the Decoding algorithm, section First inner half of a general code, at either ``STEPS``: every
+lane writes its ``W`` values in ``ceil(W / STEPS)`` clocks, a clock with fewer steps than ``STEPS`` only as the last one,
+the first write in clock ``S + 4`` and the half's end in clock ``S + ceil(W / STEPS) + 4``.
 
 The datapath cases with an odd ``W`` (``dp_k64_r12_steps2``, ``dp_gen4_k64_r12_steps2`` and ``dp_k8192_r12_steps2``)
 lost ``E_i2o`` writes while a lane whose stream started or ended on a single step delivered its results a clock apart

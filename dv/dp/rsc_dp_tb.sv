@@ -50,6 +50,7 @@ module rsc_dp_tb;
   int bus_error_beat = -1;
   int abort_cycle = -1;
   int abort_iteration = 0;
+  int abort_outer_iteration = 0;
   int abort_delay = 0;
   int dec_flip_iteration = 0;
   bit dec_flip_other = 1'b0;
@@ -314,9 +315,13 @@ module rsc_dp_tb;
   endfunction
 
   int merged_writes = 0;
+  int merged_in_half = 0;
+  int merged_per_half = -1;
+  int merged_halves = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (dut.inner_start) merged_in_half = 0;
       for (int b = 0; b < S; b++) begin
         for (int p = 0; p < STEPS; p++) begin
           if (dut.i2o_req[p][b] && dut.i2o_we[p][b]) begin
@@ -347,12 +352,35 @@ module rsc_dp_tb;
         if (STEPS > 1 && dut.i2o_req[0][b] && dut.i2o_we[0][b] && dut.i2o_req[STEPS-1][b] &&
             dut.i2o_we[STEPS-1][b] && dut.i2o_addr[0][b] == dut.i2o_addr[STEPS-1][b]) begin
           merged_writes++;
+          merged_in_half++;
         end
         if (dut.dec_wr_req[b]) begin
           sh_dec[b][dut.dec_wr_addr[b]] = dut.dec_wr_data[b];
           wr_dec[b][dut.dec_wr_addr[b]] = 1'b1;
         end
       end
+
+      // Compare the same-word pairs of a completed inner half with the count given by the test
+      if (dut.inner_done && merged_per_half >= 0) begin
+        $display("[%0t] %0d merged same-word E_i2o writes in the inner half, expected %0d", $time,
+                 merged_in_half, merged_per_half);
+        if (merged_in_half != merged_per_half)
+          fail($sformatf(
+               "%0d merged same-word E_i2o writes in the inner half, expected %0d",
+               merged_in_half,
+               merged_per_half
+               ));
+        merged_halves++;
+      end
+    end
+  end
+
+  // Count the clocks in which the merge cover point of the E_i2o array holds
+  int merged_cover_clocks = 0;
+
+  if (STEPS > 1) begin : g_merged_cover
+    always @(posedge clk) begin
+      if (rst_n && dut.u_e_i2o.u_rsc_ext_mem_cov.g_steps.merged != '0) merged_cover_clocks++;
     end
   end
 
@@ -558,14 +586,22 @@ module rsc_dp_tb;
     end
   end
 
-  // Time the boundary chain and the correction pass
+  // Time the boundary chain and the correction pass. The pass reads STEPS offsets of every lane a clock, the
+  // earlier one on port A, and writes each three clocks after its read, so its writes take ceil(W / STEPS) clocks
+  // and only the last of them can carry fewer steps.
   bit pass_clocks = 1'b0;
   int pass_halves_timed = 0;
   int pass_write_clocks = 0;
+  int pass_steps_written = 0;
   longint unsigned pass_origin = 0;
   longint unsigned pass_first_write = 0;
   longint unsigned pass_last_write = 0;
+  longint unsigned pass_short_write = 0;
   longint unsigned window_last_write = 0;
+
+  function automatic int pass_clock_count();
+    return (w + int'(STEPS) - 1) / int'(STEPS);
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && pass_clocks && dut.known_starts) begin
@@ -573,41 +609,62 @@ module rsc_dp_tb;
       if (dut.sched_done) begin
         pass_origin = cycle;
         pass_write_clocks = 0;
+        pass_steps_written = 0;
+        pass_short_write = 0;
         if (window_last_write + 1 != cycle) begin
           fail($sformatf(
                "window phase ends %0d clocks before the chain starts", cycle - window_last_write));
         end
       end
       if (dut.pass_i2o_req != '0) begin
-        if (dut.pass_i2o_req != '1)
-          fail($sformatf("pass writes banks %b in one clock", dut.pass_i2o_req));
+        int steps;
+        steps = 0;
+        for (int p = 0; p < STEPS; p++) begin
+          if (dut.pass_i2o_req[p] == '1 && steps == p) begin
+            steps++;
+          end else if (dut.pass_i2o_req[p] != '0) begin
+            fail($sformatf("pass writes banks %b of step %0d in one clock", dut.pass_i2o_req[p], p
+                 ));
+          end
+        end
+        if (steps < STEPS) pass_short_write = cycle;
         if (pass_write_clocks == 0) pass_first_write = cycle;
         pass_last_write = cycle;
         pass_write_clocks++;
+        pass_steps_written += steps;
       end
       if (dut.inner_done) begin
-        $display("[%0t] pass writes in clocks %0d to %0d (%0d clocks), half ends in clock %0d",
-                 $time, pass_first_write - pass_origin, pass_last_write - pass_origin,
-                 pass_write_clocks, cycle - pass_origin);
-        if (pass_write_clocks != w)
-          fail($sformatf("pass wrote in %0d clocks, W is %0d", pass_write_clocks, w));
+        $display(
+            "[%0t] pass writes %0d steps in clocks %0d to %0d (%0d clocks), half ends in clock %0d",
+            $time, pass_steps_written, pass_first_write - pass_origin,
+            pass_last_write - pass_origin, pass_write_clocks, cycle - pass_origin);
+        if (pass_steps_written != w)
+          fail($sformatf("pass wrote %0d steps of every lane, W is %0d", pass_steps_written, w));
+        if (pass_write_clocks != pass_clock_count())
+          fail($sformatf(
+               "pass wrote in %0d clocks, expected %0d", pass_write_clocks, pass_clock_count()));
+        if (pass_short_write != 0 && (pass_short_write != pass_last_write || w % int'(STEPS) == 0))
+          fail(
+              $sformatf(
+              "pass writes fewer than %0d steps in clock %0d", STEPS, pass_short_write - pass_origin
+              ));
         if (pass_first_write - pass_origin != longint'(S + 4))
           fail($sformatf(
                "first pass write %0d clocks after the window phase, expected %0d",
                pass_first_write - pass_origin,
                S + 4
                ));
-        if (pass_last_write - pass_origin != longint'(S + w + 3))
+        if (pass_last_write - pass_origin != longint'(S + pass_clock_count() + 3))
           fail($sformatf(
                "last pass write %0d clocks after the window phase, expected %0d",
                pass_last_write - pass_origin,
-               S + w + 3
+               S + pass_clock_count() + 3
                ));
-        if (cycle - pass_origin != longint'(S + w + 4))
+        if (cycle - pass_origin != longint'(S + pass_clock_count() + 4))
           fail($sformatf(
                "half ends %0d clocks after the window phase, expected %0d",
                cycle - pass_origin,
-               S + w + 4
+               S + pass_clock_count() + 4
                ));
         pass_halves_timed++;
       end
@@ -692,6 +749,7 @@ module rsc_dp_tb;
     void'($value$plusargs("bus_error_beat=%d", bus_error_beat));
     void'($value$plusargs("abort_cycle=%d", abort_cycle));
     void'($value$plusargs("abort_iter=%d", abort_iteration));
+    void'($value$plusargs("abort_outer_iter=%d", abort_outer_iteration));
     void'($value$plusargs("abort_delay=%d", abort_delay));
     void'($value$plusargs("dec_flip_iter=%d", dec_flip_iteration));
     dec_flip_other = $test$plusargs("dec_flip_other");
@@ -707,6 +765,7 @@ module rsc_dp_tb;
     void'($value$plusargs("o2i_unused=%d", o2i_unused));
     void'($value$plusargs("o2i_early=%d", o2i_early));
     void'($value$plusargs("jobs=%d", jobs));
+    void'($value$plusargs("merged_per_half=%d", merged_per_half));
     void'($urandom(seed));
 
     // Make the model vectors of this case
@@ -792,6 +851,19 @@ module rsc_dp_tb;
             job.stop <= 1'b1;
           end
 
+          // Abort in the outer half of the chosen iteration, once each lane has taken about half of the steps it
+          // owns, so the abort falls inside the half at any STEPS
+          if (abort_outer_iteration > 0 && run == 0) begin
+            do begin
+              @(posedge clk);
+            end while (
+                !(dut.outer_start && int'(dut.u_iter_ctrl.iteration) == abort_outer_iteration));
+            repeat ((k + 4) / (2 * S * STEPS)) @(posedge clk);
+            $display("[%0t] abort request %0d clocks into the outer half of iteration %0d", $time,
+                     (k + 4) / (2 * S * STEPS), abort_outer_iteration);
+            job.stop <= 1'b1;
+          end
+
           // Abort while the correction pass runs
           if (pass_abort_delay >= 0 && run == 0) begin
             do begin
@@ -873,11 +945,21 @@ module rsc_dp_tb;
     if (i2o_flip_iteration > 0) fail("the E_i2o values were never flipped");
     if (pass_flip) fail("the E_o2i bit was never flipped before a correction pass");
     if (pass_clocks && pass_halves_timed == 0) fail("no correction pass was timed");
+    if (merged_per_half >= 0 && merged_halves == 0)
+      fail("no inner half was checked for merged writes");
+    if ((merged_writes != 0) != (merged_cover_clocks != 0))
+      fail($sformatf(
+           "%0d merged writes counted, but the E_i2o merge cover point held in %0d clocks",
+           merged_writes,
+           merged_cover_clocks
+           ));
     if (o2i_used >= 0 || o2i_unused >= 0 || o2i_early >= 0)
       fail("an E_o2i value was never flipped");
 
     if (STEPS > 1) begin
-      $display("[%0t] %0d merged same-word E_i2o writes", $time, merged_writes);
+      $display(
+          "[%0t] %0d merged same-word E_i2o writes, merge cover point of E_i2o held in %0d clocks",
+          $time, merged_writes, merged_cover_clocks);
     end
 
     if (errors == 0) begin
