@@ -503,7 +503,9 @@ code pairs its writes in the same way. Whether this happens depends on ``f1`` an
 the model draws for ``SEED`` = 1 it never happens in the other datapath tests, and at K = 8,192 and rate 1/2 (W = 2,049,
 where ``f2`` is a multiple of 4,098) it happens only when ``f1 mod W`` is 1 or 2,048. With ``f1`` = 795 and
 ``f2`` = 1,678 at K = 1,020 the pairs ``j`` = 58, 122, 186 and 250 meet, which gives 32 merged writes in every inner
-half of ``dp_merged_steps2`` and ``dp_merged_gen_map_steps2`` (``+merged_per_half=32``).
+half of ``dp_merged_steps2`` and ``dp_merged_gen_map_steps2`` (``+merged_per_half=32``). With coverage
+(``make test BUILD=large TEST=dp_merged_steps2 COVERAGE=1``) the cover points ``c_merged_write`` and
+``c_merged_both_lanes`` of ``rsc_ext_mem_cov`` are hit 12 times, the 4 clocks of each of its 3 inner halves.
 
 ``dp_abort`` aborts once each lane has taken about half of the steps it owns in the outer half of iteration 3, that is
 ``(K + 4) / (2 S STEPS)`` clocks after that half starts, and expects ABORTED with ``iters_used`` 2. With
