@@ -349,8 +349,9 @@ Test                            What it checks
 
 The throughput runs (``top_throughput_<build>`` and its ``_gen``, ``_map`` and ``_map_gen`` variants) also print a
 latency line for every job whose frame was captured before the job ahead of it completed, with the cycles from its
-descriptor fetch to the response of its completion write. On the small build every job after the first is timed
-(Interface specification, section Throughput and latency).
+descriptor fetch to the response of its completion write. On the small build every job after the first is timed. On
+the large build no job is, because each job waits for its frame (Interface specification, section Throughput and
+latency).
 
 Interface statements
 --------------------
