@@ -74,20 +74,10 @@ Two steps a clock
        iterations a job takes 14,495 (SOVA) and 15,447 (max-log-MAP) cycles, above the budgets of 13,960 and 14,730
        but below the 16,456 clocks of a frame that ``top_steps_throughput_gen`` and ``top_steps_throughput_map_gen``
        assert.
-   * - ``dp_abort`` fails on the large build at two steps a clock.
-     - It compares every value with the model without a mismatch, but it aborts at cycle 3,000, which at two steps a
-       clock comes after its job has completed. This is testbench timing written for one step a clock, and the test
-       is listed in ``dv/tests/known_failures.list`` until its abort cycle takes ``STEPS`` into account.
    * - The formal proofs of the metric manager and the max-log-MAP recursion run at one step a clock.
      - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
        minutes and were stopped. Normalization at two steps rests on the bound assertions of ``rsc_metric_radix4_chk``
        and of the recursion's checker in simulation. The interleaver's two-step proofs run in ``make formal``.
-   * - No datapath test at two steps a clock makes a merged write of two steps to one ``E_i2o`` word.
-     - ``rsc_dp_tb`` counts the same-word ``E_i2o`` write pairs, and every ``dp_*_steps2`` test reported none
-       (``make test BUILD=large SEED=1``). ``a_merged_lanes_apart`` of ``rsc_ext_mem_chk`` therefore sees merged pairs
-       only in ``ram_dual``, where the testbench makes them, and in the inner-order ``E_o2i`` writes of the first
-       inner half of a general code. Whether the inner schedule can make such an ``E_i2o`` pair at all was not
-       worked out.
    * - A max-log-MAP result of a step that came alone in the middle of a stream leaves in the slot counted from the
        stream's first step, not in the slot of its step.
      - Only the outer half has such single steps (gearbox bubbles), and ``rsc_out_gearbox`` packs results in step
