@@ -171,8 +171,8 @@ Address  Register        Access  Reset   Bits     Field              Description
 =======  ==============  ======  ======  =======  =================  ==========================================
 0x000    ``ID``          RO      ``S``   [3:0]    ``ENGINES``        ``S``, 8 or 2
 0x000    ``ID``          RO      build   [7:4]    ``STEPS``          trellis steps per engine and clock
-0x000    ``ID``          RO      0x1     [11:8]   ``MINOR``          minor release number, 1 for release 1.1
-0x000    ``ID``          RO      0x1     [15:12]  ``MAJOR``          major release number, 1 for release 1.1
+0x000    ``ID``          RO      0x2     [11:8]   ``MINOR``          minor release number, 2 for release 1.2
+0x000    ``ID``          RO      0x1     [15:12]  ``MAJOR``          major release number, 1 for release 1.2
 0x000    ``ID``          RO      0x5CCC  [31:16]  ``IDENT``          0x5CCC
 0x004    ``CTRL``        RW      0       [0]      ``ENABLE``         fetch and run jobs
 0x004    ``CTRL``        RW      0       [1]      ``RX_ENABLE``      accept soft symbols
@@ -189,15 +189,15 @@ Address  Register        Access  Reset   Bits     Field              Description
 0x018    ``HALT_CLEAR``  WO      none    [0]      ``CLEAR``          1 releases the halt
 =======  ==============  ======  ======  =======  =================  ==========================================
 
-Bits [15:8] together form the ``VERSION`` field, which reads 0x11 for release 1.1. ``ENGINES`` and ``STEPS`` tell
+Bits [15:8] together form the ``VERSION`` field, which reads 0x12 for release 1.2. ``ENGINES`` and ``STEPS`` tell
 firmware which build it drives. The register header gives their positions as ``RSC_ID_ENGINES_SHIFT`` and
 ``RSC_ID_STEPS_SHIFT`` with the masks beside them.
 
 =====  ===========  =========  ==============
 Build  ``ENGINES``  ``STEPS``  ``ID``
 =====  ===========  =========  ==============
-large  8            2          0x5CCC1128
-small  2            1          0x5CCC1112
+large  8            2          0x5CCC1228
+small  2            1          0x5CCC1212
 =====  ===========  =========  ==============
 
 Clearing ``CTRL.ENABLE`` stops further descriptor fetches. A job already in flight runs to its completion. Clearing
@@ -664,8 +664,8 @@ large  SOVA         general      16,456          31.86 Mbit/s  18 Mbit/s   ``mak
 large  max-log-MAP  general      16,456          31.86 Mbit/s  18 Mbit/s   ``make test BUILD=large TEST=top_throughput_large_map_gen``
 small  SOVA         accumulator  100,023         5.24 Mbit/s   4.8 Mbit/s  ``make test BUILD=small TEST=top_throughput_small``
 small  max-log-MAP  accumulator  101,743         5.15 Mbit/s   4.8 Mbit/s  ``make test BUILD=small TEST=top_throughput_small_map``
-small  SOVA         general      108,225         4.84 Mbit/s   4.8 Mbit/s  ``make test BUILD=small TEST=top_throughput_small_gen``
-small  max-log-MAP  general      109,937         4.77 Mbit/s   4.8 Mbit/s  ``make test BUILD=small TEST=top_throughput_small_map_gen``
+small  SOVA         general      108,191         4.85 Mbit/s   4.8 Mbit/s  ``make test BUILD=small TEST=top_throughput_small_gen``
+small  max-log-MAP  general      109,903         4.77 Mbit/s   4.8 Mbit/s  ``make test BUILD=small TEST=top_throughput_small_map_gen``
 =====  ===========  ===========  ==============  ============  ==========  ===============================================
 
 The last row misses its target (Known issues, section Restrictions of the code family).
@@ -681,8 +681,8 @@ Build  Algorithm    Inner code   Cycles   At 64 MHz    Measured by
 =====  ===========  ===========  =======  ===========  ===================================================
 large  SOVA         accumulator  13,482   210.7 us     ``make test BUILD=large TEST=top_steps_throughput``
 large  max-log-MAP  accumulator  14,442   225.7 us     ``make test BUILD=large TEST=top_steps_throughput_map``
-large  SOVA         general      14,519   226.9 us     ``make test BUILD=large TEST=top_steps_throughput_gen``
-large  max-log-MAP  general      15,471   241.7 us     ``make test BUILD=large TEST=top_steps_throughput_map_gen``
+large  SOVA         general      14,495   226.5 us     ``make test BUILD=large TEST=top_steps_throughput_gen``
+large  max-log-MAP  general      15,447   241.4 us     ``make test BUILD=large TEST=top_steps_throughput_map_gen``
 small  SOVA         accumulator  100,019  1,562.8 us   ``make test BUILD=small TEST=top_throughput_small``
 small  max-log-MAP  accumulator  101,739  1,589.7 us   ``make test BUILD=small TEST=top_throughput_small_map``
 small  SOVA         general      108,221  1,691.0 us   ``make test BUILD=small TEST=top_throughput_small_gen``

@@ -441,7 +441,7 @@ package rsc_pkg;
   // Identification
   localparam logic [15:0] ID_IDENT = 16'h5CCC;
   localparam logic [3:0] ID_MAJOR = 4'd1;
-  localparam logic [3:0] ID_MINOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd2;
   localparam logic [7:0] ID_VERSION = {ID_MAJOR, ID_MINOR};
   localparam int unsigned ID_STEPS_W = 4;
   localparam int unsigned ID_ENGINES_W = 4;

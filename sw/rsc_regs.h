@@ -106,8 +106,8 @@
 #define RSC_ID_IDENT_MASK       0xFFFFu
 #define RSC_ID_IDENT            0x5CCCu
 #define RSC_ID_MAJOR            1u
-#define RSC_ID_MINOR            1u
-#define RSC_ID_VERSION          0x11u
+#define RSC_ID_MINOR            2u
+#define RSC_ID_VERSION          0x12u
 
 /* CTRL */
 #define RSC_CTRL_ENABLE         (1u << 0)

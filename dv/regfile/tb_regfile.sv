@@ -190,7 +190,7 @@ module tb_regfile #(
 
   function automatic void build_map();
     regs.delete();
-    add_reg(REG_ID, ACC_RO, 32'h5CCC_1100 | 32'(STEPS << 4) | 32'(S), 32'h0);
+    add_reg(REG_ID, ACC_RO, 32'h5CCC_1200 | 32'(STEPS << 4) | 32'(S), 32'h0);
     add_reg(REG_CTRL, ACC_RW, 32'h0, 32'h3);
     add_reg(REG_STATUS, ACC_RO, 32'h0, 32'h0);
     add_reg(REG_IRQ_STATUS, ACC_W1C, 32'h0, 32'h1F);

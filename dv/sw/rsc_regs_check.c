@@ -11,11 +11,11 @@
    RSC_PLACE(RSC_ID_MINOR, RSC_ID_MINOR_SHIFT, RSC_ID_MINOR_MASK) | \
    RSC_PLACE(steps, RSC_ID_STEPS_SHIFT, RSC_ID_STEPS_MASK) | \
    RSC_PLACE(engines, RSC_ID_ENGINES_SHIFT, RSC_ID_ENGINES_MASK))
-static_assert(RSC_ID_READ(8u, 1u) == 0x5CCC1118u, "ID of the large build at one step a clock");
-static_assert(RSC_ID_READ(8u, 2u) == 0x5CCC1128u, "ID of the large build at two steps a clock");
-static_assert(RSC_ID_READ(2u, 1u) == 0x5CCC1112u, "ID of the small build");
-static_assert(RSC_FIELD(0x5CCC1118u, RSC_ID_VERSION_SHIFT, RSC_ID_VERSION_MASK) == RSC_ID_VERSION, "ID version");
-static_assert(RSC_ID_VERSION == 0x11u, "ID version of release 1.1");
+static_assert(RSC_ID_READ(8u, 1u) == 0x5CCC1218u, "ID of the large build at one step a clock");
+static_assert(RSC_ID_READ(8u, 2u) == 0x5CCC1228u, "ID of the large build at two steps a clock");
+static_assert(RSC_ID_READ(2u, 1u) == 0x5CCC1212u, "ID of the small build");
+static_assert(RSC_FIELD(0x5CCC1228u, RSC_ID_VERSION_SHIFT, RSC_ID_VERSION_MASK) == RSC_ID_VERSION, "ID version");
+static_assert(RSC_ID_VERSION == 0x12u, "ID version of release 1.2");
 
 /* Register arrays */
 static_assert(RSC_CFG_SLOT(3) + RSC_SLOT_STATUS == 0x1E0u, "status of slot 3");

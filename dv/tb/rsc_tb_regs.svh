@@ -57,7 +57,7 @@ localparam logic [11:0] REG_ERR_COUNT = 12'h490;
 localparam logic [11:0] REG_ERR_POP = 12'h494;
 
 // Field values
-localparam logic [31:0] ID_RELEASE = 32'h5CCC_1100;
+localparam logic [31:0] ID_RELEASE = 32'h5CCC_1200;
 localparam logic [31:0] CTRL_ENABLE = 32'h1;
 localparam logic [31:0] CTRL_RX_ENABLE = 32'h2;
 localparam int unsigned STATUS_BUSY = 0;

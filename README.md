@@ -29,10 +29,10 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 
 | build | engines S | steps per clock STEPS | `ID` |
 |---|---|---|---|
-| large | 8 | 2 | 0x5CCC1128 |
-| small | 2 | 1 | 0x5CCC1112 |
+| large | 8 | 2 | 0x5CCC1228 |
+| small | 2 | 1 | 0x5CCC1212 |
 
-This tree is release 1.1, which adds the max-log-MAP mode to release 1.0. The `VERSION` field of the `ID` register reads 0x11 (major number 1 in bits [15:12], minor number 1 in bits [11:8]), and the `STEPS` field in bits [7:4] gives the trellis steps that every engine takes per clock. The tree also carries the units for two steps a clock (radix-4 add-compare-select in both engines and dual-port frame and extrinsic banks), written once for both values of `STEPS`. The large build takes two steps a clock and the small build one. The release checks that this tree does not meet are in the known issues.
+This tree is release 1.2, which adds two trellis steps a clock in the large build (radix-4 add-compare-select in both engines and dual-port frame and extrinsic banks) to release 1.1, which added the max-log-MAP mode to release 1.0. The `VERSION` field of the `ID` register reads 0x12 (major number 1 in bits [15:12], minor number 2 in bits [11:8]), and the `STEPS` field in bits [7:4] gives the trellis steps that every engine takes per clock. Every unit between the memories and the engines is written once for both values of `STEPS`. The large build takes two steps a clock and the small build one. The release checks that this tree does not meet are in the known issues.
 
 ## Running
 
