@@ -7,6 +7,7 @@ module rsc_map_engine_cov
 ) (
     input logic clk,
     input logic rst_n,
+    input siso_mode_e mode,
     input logic [STEPS-1:0] in_valid,
     input logic [STEPS-1:0] in_first,
     input logic kill,
@@ -106,11 +107,17 @@ module rsc_map_engine_cov
     assign straddle = step_take[0] && step_take[STEPS-1] &&
         step_position[0][MAP_OFFSET_W-1:0] == OFFSET_LAST;
 
-    // First-only and full clocks at the input
-    c_first_only :
-    cover property (@(posedge clk) disable iff (!rst_n) in_valid == 2'b01);
-    c_full :
-    cover property (@(posedge clk) disable iff (!rst_n) in_valid == 2'b11);
+    // First-only, second-only and full clocks at the input, in both halves
+    c_first_only_inner :
+    cover property (@(posedge clk) disable iff (!rst_n) in_valid == 2'b01 && mode == MODE_INNER);
+    c_first_only_outer :
+    cover property (@(posedge clk) disable iff (!rst_n) in_valid == 2'b01 && mode == MODE_OUTER);
+    c_second_only_inner :
+    cover property (@(posedge clk) disable iff (!rst_n) in_valid == 2'b10 && mode == MODE_INNER);
+    c_full_inner :
+    cover property (@(posedge clk) disable iff (!rst_n) in_valid == 2'b11 && mode == MODE_INNER);
+    c_full_outer :
+    cover property (@(posedge clk) disable iff (!rst_n) in_valid == 2'b11 && mode == MODE_OUTER);
 
     // Second-only clocks at a known start, in mid-stream and at the end
     c_second_only_start :
@@ -122,8 +129,10 @@ module rsc_map_engine_cov
     cover property (@(posedge clk) disable iff (!rst_n) second_only && step_end[STEPS-1]);
 
     // A clock whose steps fall into two windows, and a partial last group
-    c_straddle :
-    cover property (@(posedge clk) disable iff (!rst_n) straddle);
+    c_straddle_inner :
+    cover property (@(posedge clk) disable iff (!rst_n) straddle && mode == MODE_INNER);
+    c_straddle_outer :
+    cover property (@(posedge clk) disable iff (!rst_n) straddle && mode == MODE_OUTER);
     c_partial_group :
     cover property (@(posedge clk) disable iff (!rst_n)
       stream_end && int'(end_offset) % STEPS != STEPS - 1);
@@ -138,10 +147,14 @@ module rsc_map_engine_cov
     assign tie_first = llr_first[0] == '0 || llr_first[1] == '0 || llr_first[2] == '0;
     assign tie_last  = llr_last[0] == '0 || llr_last[1] == '0 || llr_last[2] == '0;
 
-    c_llr_tie_first :
-    cover property (@(posedge clk) disable iff (!rst_n) llr_pair && tie_first);
-    c_llr_tie_second :
-    cover property (@(posedge clk) disable iff (!rst_n) llr_pair && tie_last);
+    c_llr_tie_first_inner :
+    cover property (@(posedge clk) disable iff (!rst_n) llr_pair && tie_first && mode == MODE_INNER);
+    c_llr_tie_first_outer :
+    cover property (@(posedge clk) disable iff (!rst_n) llr_pair && tie_first && mode == MODE_OUTER);
+    c_llr_tie_second_inner :
+    cover property (@(posedge clk) disable iff (!rst_n) llr_pair && tie_last && mode == MODE_INNER);
+    c_llr_tie_second_outer :
+    cover property (@(posedge clk) disable iff (!rst_n) llr_pair && tie_last && mode == MODE_OUTER);
   end
 
 endmodule
@@ -151,6 +164,7 @@ bind rsc_map_engine rsc_map_engine_cov #(
 ) u_rsc_map_engine_cov (
     .clk             (clk),
     .rst_n           (rst_n),
+    .mode            (siso.mode),
     .in_valid        (siso.in_valid),
     .in_first        (siso.in_first),
     .kill            (siso.kill),

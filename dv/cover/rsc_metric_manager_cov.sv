@@ -5,12 +5,13 @@ module rsc_metric_manager_cov
 #(
     parameter int unsigned STEPS = 1
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [ NU_W-1:0]            nu,
-    input logic [STEPS-1:0]            xchg_step,
-    input logic [STEPS-1:0]            xchg_first,
-    input rel_t [STEPS-1:0][M_MAX-1:0] xchg_delta
+    input logic                              clk,
+    input logic                              rst_n,
+    input siso_mode_e                        mode,
+    input logic       [ NU_W-1:0]            nu,
+    input logic       [STEPS-1:0]            xchg_step,
+    input logic       [STEPS-1:0]            xchg_first,
+    input rel_t       [STEPS-1:0][M_MAX-1:0] xchg_delta
 );
 
   logic [STEPS-1:0] tie;
@@ -29,16 +30,24 @@ module rsc_metric_manager_cov
   c_tie :
   cover property (@(posedge clk) disable iff (!rst_n) |(xchg_step & ~xchg_first & tie));
 
-  // Tie at the first and at the second step of a pair
+  // Tie at the first and at the second step of a pair, in both halves
   if (STEPS > 1) begin : g_steps
     logic pair;
+    logic tie_first;
+    logic tie_second;
 
     assign pair = xchg_step == '1;
+    assign tie_first  = pair && !xchg_first[0] && tie[0];
+    assign tie_second = pair && !xchg_first[1] && tie[1];
 
-    c_tie_first :
-    cover property (@(posedge clk) disable iff (!rst_n) pair && !xchg_first[0] && tie[0]);
-    c_tie_second :
-    cover property (@(posedge clk) disable iff (!rst_n) pair && !xchg_first[1] && tie[1]);
+    c_tie_first_inner :
+    cover property (@(posedge clk) disable iff (!rst_n) tie_first && mode == MODE_INNER);
+    c_tie_first_outer :
+    cover property (@(posedge clk) disable iff (!rst_n) tie_first && mode == MODE_OUTER);
+    c_tie_second_inner :
+    cover property (@(posedge clk) disable iff (!rst_n) tie_second && mode == MODE_INNER);
+    c_tie_second_outer :
+    cover property (@(posedge clk) disable iff (!rst_n) tie_second && mode == MODE_OUTER);
   end
 
 endmodule
@@ -48,6 +57,7 @@ bind rsc_metric_manager rsc_metric_manager_cov #(
 ) u_rsc_metric_manager_cov (
     .clk       (clk),
     .rst_n     (rst_n),
+    .mode      (mode),
     .nu        (nu),
     .xchg_step (xchg_step),
     .xchg_first(xchg_first),

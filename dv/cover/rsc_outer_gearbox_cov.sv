@@ -9,6 +9,7 @@ module rsc_outer_gearbox_cov
     input logic             rst_n,
     input logic [STEPS-1:0] step_valid,
     input logic [STEPS-1:0] step_first,
+    input logic [STEPS-1:0] step_known,
     input logic [STEPS-1:0] step_end
 );
 
@@ -40,6 +41,10 @@ module rsc_outer_gearbox_cov
     cover property (@(posedge clk) disable iff (!rst_n) step_valid[1] && step_end[1]);
     c_odd_stream :
     cover property (@(posedge clk) disable iff (!rst_n) ended && odd_now);
+
+    // Known start on the first step
+    c_known_start_first :
+    cover property (@(posedge clk) disable iff (!rst_n) step_valid[0] && step_known[0]);
   end
 
 endmodule
@@ -51,5 +56,6 @@ bind rsc_outer_gearbox rsc_outer_gearbox_cov #(
     .rst_n     (rst_n),
     .step_valid(step_valid),
     .step_first(step_first),
+    .step_known(step_known),
     .step_end  (step_end)
 );
