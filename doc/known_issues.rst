@@ -224,6 +224,22 @@ Implementation and sign-off
        and their Verilator builds added most of the time since the run of 50 min 58 s of the previous tree. Its
        coverage step failed on five two-step cover points that were not yet listed, and ``make coverage`` passed on
        the same data once they were. The run was not repeated, and its time on 2 cores was not measured.
+   * - ``make test BUILD=large COVERAGE=1`` fails its two largest compiles by the time limit on a loaded machine.
+     - ``scripts/run_tests.py`` stops a testbench compile after 30 minutes. At a load average of about 35 on 8 cores
+       the coverage builds of ``rsc_tb_top`` and ``rsc_dp_tb`` at ``STEPS`` = 2 took longer, so every top-level and
+       datapath test failed with ``compile timed out``. Finished under a limit of two hours, the coverage build of
+       ``rsc_dp_tb`` with ``-GSTEPS=2`` took 1,286 s (Verilator 242 s, C++ 1,044 s). The limit in the script was
+       not changed. The large build already runs at ``STEPS`` = 2, so every large-build test registered with
+       ``-GSTEPS=2`` compiles a second, identical model of its testbench. While that compile runs, the tests that
+       wait for it hold the runner's slots, so no other test runs.
+   * - The coverage of this tree was measured on part of the large build's tests, and not on the small build.
+     - 174 of the 288 large-build tests ran with coverage (every test of two steps a clock, the receive and control
+       tests, most encoder tests, the top-level abort, error, parity and cover tests and part of the rest). 171
+       passed and three listed known failures failed as listed. The runs shared 8 cores with a load average of 25 to
+       38 and were stopped at the end of the time set for them. The 114 other tests and the whole small build were
+       not run, so ``make coverage`` fails on their missing data. On the 174 tests every cover point of the large
+       build is hit but ``rsc_inner_sched_cov.c_erased_segment``, whose test ``dp_erased_segment_large`` was among
+       those not run.
    * - ``make synth BUILD=large`` has no figures of this tree.
      - The timing step of the run on the tree with the ID register's ``STEPS`` field was ended by the kernel's
        out-of-memory kill at 7 GB while other builds shared the machine, and the run was not repeated on this tree.

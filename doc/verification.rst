@@ -732,11 +732,11 @@ Cover module                            Points
                                         stream of odd length
 ``rsc_outer_reader_cov``                at two steps a clock, a read cut short at a bank crossing
 ``rsc_outer_gearbox_cov``               at two steps a clock, a first step left alone in mid-stream by a bubble,
-                                        the stream end on either step and a stream of odd length
+                                        the stream end on either step, a stream of odd length and a known start
 ``rsc_ext_mem_cov``                     at two steps a clock, two writes of the two steps to one word merged into
                                         one port A write, and such a write with both lane masks
 ``rsc_metric_manager_cov``              a zero-difference tie after the first step of a window, and at two steps a
-                                        clock a tie at the first and at the second step of a pair
+                                        clock a tie at the first and at the second step of a pair in each half
 ``rsc_siso_engine_cov``                 both reliability rules, ``nu`` from 1 to 4 for the inner and the outer code,
                                         and at two steps a clock first-only and full clocks in both halves and
                                         second-only clocks in the inner half
@@ -746,10 +746,11 @@ Cover module                            Points
                                         terminated end (state 0) and from the open end (equal metrics), an
                                         acquisition starting from the stream's end and from equal metrics, a kill
                                         and a new first step while the engine drains a stream, and at two steps a
-                                        clock first-only and full clocks, second-only clocks at a known start, in
-                                        mid-stream and at the end, a pair straddling a window boundary, a stream
-                                        ending on the first step of a pair and a zero-difference LLR at the first
-                                        and at the second step of a pair
+                                        clock first-only and full clocks in both halves, second-only clocks in the
+                                        inner half, at a known start, in mid-stream and at the end, a pair
+                                        straddling a window boundary in each half, a stream ending on the first
+                                        step of a pair and a zero-difference LLR at the first and at the second
+                                        step of a pair in each half
 ``rsc_map_llr_cov``                     a zero-difference LLR
 ======================================  ==========================================================================
 
@@ -758,8 +759,9 @@ The max-log-MAP points are hit by the tests of ``rsc_map_tb``. The decoder's two
 
 The points of two steps a clock sit in ``g_steps`` blocks that only ``STEPS`` = 2 elaborates, so
 ``dv/coverage/cover_points.tsv`` names the large build for them. The outer gearbox emits the second step of a clock
-only behind the first, so a single step of the outer half is always a first step and the SOVA engine has no
-second-only point for that half. The max-log-MAP recursions take no decision on a tie, because both candidates give
+only behind the first, so a single step of the outer half is always a first step and neither engine has a
+second-only point for that half. The outer half's known start is the first step of its stream and has a point on the
+first step of a clock only. The max-log-MAP recursions take no decision on a tie, because both candidates give
 the same metric, so the tie points of that engine are placed on the LLR of each step of a pair.
 
 The tests in ``dv/tb/rsc_tb_cover_tests.svh`` exist for points that the other tests leave unhit on one build or both.
