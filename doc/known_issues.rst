@@ -219,6 +219,22 @@ Implementation and sign-off
        section Synthesis and timing). Every path is timed, those across an engine's ports
        through its model. The buffering inside an engine does not see the load of the units around it, and the model
        is of the slow corner alone, so the figures of the boundary paths are those of the model.
+   * - ``make test BUILD=large COVERAGE=1`` fails its two largest compiles by the time limit on a loaded machine.
+     - ``scripts/run_tests.py`` stops a testbench compile after 30 minutes. At a load average of about 35 on 8 cores
+       the coverage builds of ``rsc_tb_top`` and ``rsc_dp_tb`` at ``STEPS`` = 2 took longer, so every top-level and
+       datapath test failed with ``compile timed out``. Finished under a limit of two hours, the coverage build of
+       ``rsc_dp_tb`` with ``-GSTEPS=2`` took 1,286 s (Verilator 242 s, C++ 1,044 s). The limit in the script was
+       not changed. The large build already runs at ``STEPS`` = 2, so every large-build test registered with
+       ``-GSTEPS=2`` compiles a second, identical model of its testbench. While that compile runs, the tests that
+       wait for it hold the runner's slots, so no other test runs.
+   * - The coverage of this tree was measured on part of the large build's tests, and not on the small build.
+     - 174 of the 288 large-build tests ran with coverage (every test of two steps a clock, the receive and control
+       tests, most encoder tests, the top-level abort, error, parity and cover tests and part of the rest). 171
+       passed and three listed known failures failed as listed. The runs shared 8 cores with a load average of 25 to
+       38 and were stopped at the end of the time set for them. The 114 other tests and the whole small build were
+       not run, so ``make coverage`` fails on their missing data. On the 174 tests every cover point of the large
+       build is hit but ``rsc_inner_sched_cov.c_erased_segment``, whose test ``dp_erased_segment_large`` was among
+       those not run.
    * - The units whose RTL took the ``STEPS`` parameter were not laid out again at ``STEPS`` = 1.
      - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
        iteration controller's layout top and the max-log-MAP recursion changed their logic even at one step a clock
