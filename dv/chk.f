@@ -19,6 +19,8 @@ dv/map/rsc_map_llr_chk.sv
 dv/enc/rsc_encoder_chk.sv
 dv/formal/rsc_qpp_gen_fchk.sv
 dv/formal/rsc_metric_manager_fchk.sv
+dv/formal/rsc_acs_radix4_spec.sv
+dv/formal/rsc_metric_steps_fchk.sv
 dv/formal/rsc_job_engine_fchk.sv
 dv/formal/rsc_map_recursion_fchk.sv
 dv/cover/rsc_axi_mgr_cov.sv

@@ -4,19 +4,20 @@ module rsc_metric_manager_fh
   import rsc_pkg::*;
 #(
     parameter int unsigned NU_LOW  = 1,
-    parameter int unsigned NU_HIGH = 2
+    parameter int unsigned NU_HIGH = 2,
+    parameter int unsigned STEPS   = 1
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input siso_mode_e mode,
-    input trellis_t   table_in,
-    input logic       step_valid,
-    input logic       step_first,
-    input logic       step_known_start,
-    input logic       step_last,
-    input logic       step_flush,
-    input llr_t       step_llr_a,
-    input llr_t       step_llr_b
+    input logic                   clk,
+    input logic                   rst_n,
+    input siso_mode_e             mode,
+    input trellis_t               table_in,
+    input logic       [STEPS-1:0] step_valid,
+    input logic       [STEPS-1:0] step_first,
+    input logic       [STEPS-1:0] step_known_start,
+    input logic       [STEPS-1:0] step_last,
+    input logic                   step_flush,
+    input llr_t       [STEPS-1:0] step_llr_a,
+    input llr_t       [STEPS-1:0] step_llr_b
 );
 
   localparam llr_t LLR_FORBIDDEN = llr_t'(-LLR_MAX - 1);
@@ -32,20 +33,35 @@ module rsc_metric_manager_fh
     if (!started) assume (!rst_n);
   end
 
-  // Use tables of 2^NU_LOW to 2^NU_HIGH states, changed only between windows as the decoder changes
-  // them between halves. No step is in the first two stages at a change, and the next step starts a
-  // window.
-  trellis_t table_prev;
-  logic     table_changed;
-  logic     step_valid_q;
-  logic     change_pending = 1'b0;
+  // Tie nu to a constant when the task fixes it, so that the states outside the trellis drop out
+  logic [NU_W-1:0] nu;
 
-  assign table_changed = started && table_in != table_prev;
+  assign nu = (NU_LOW == NU_HIGH) ? NU_W'(NU_LOW) : table_in.nu;
+
+  // Use tables of 2^NU_LOW to 2^NU_HIGH states, changed with the mode only between windows, as the
+  // decoder changes them between halves. No step is in the first two stages at a change, and the
+  // next step starts a window.
+  trellis_t   table_prev;
+  siso_mode_e mode_prev;
+  logic       table_changed;
+  logic       step_valid_q;
+  logic       change_pending = 1'b0;
+  logic       leading_first;
+
+  assign table_changed = started && (table_in != table_prev || mode != mode_prev);
+
+  always_comb begin
+    leading_first = 1'b0;
+    for (int s = STEPS - 1; s >= 0; s--) begin
+      if (step_valid[s]) leading_first = step_first[s];
+    end
+  end
 
   always_ff @(posedge clk) begin
     table_prev   <= table_in;
-    step_valid_q <= step_valid;
-    if (step_valid) begin
+    mode_prev    <= mode;
+    step_valid_q <= |step_valid;
+    if (|step_valid) begin
       change_pending <= 1'b0;
     end else if (table_changed) begin
       change_pending <= 1'b1;
@@ -55,29 +71,33 @@ module rsc_metric_manager_fh
   always_comb begin
     assume (table_in.valid);
     assume (table_in.nu >= NU_W'(NU_LOW) && table_in.nu <= NU_W'(NU_HIGH));
-    if (table_changed) assume (!step_valid && !step_valid_q);
-    if (change_pending && step_valid) assume (step_first);
+    if (table_changed) assume (!(|step_valid) && !step_valid_q);
+    if (change_pending && |step_valid) assume (leading_first);
   end
 
   // Keep branch LLRs inside +-31
   always_comb begin
-    assume (step_llr_a != LLR_FORBIDDEN);
-    assume (step_llr_b != LLR_FORBIDDEN);
+    for (int s = 0; s < STEPS; s++) begin
+      assume (step_llr_a[s] != LLR_FORBIDDEN);
+      assume (step_llr_b[s] != LLR_FORBIDDEN);
+    end
   end
 
-  logic xchg_step;
-  logic xchg_flush;
-  logic xchg_first;
-  logic [M_MAX-1:0] xchg_win;
-  rel_t [M_MAX-1:0] xchg_delta;
-  logic read_valid;
-  state_t read_state;
+  logic [STEPS-1:0] xchg_step;
+  logic [STEPS-1:0] xchg_flush;
+  logic [STEPS-1:0] xchg_first;
+  logic [STEPS-1:0][M_MAX-1:0] xchg_win;
+  rel_t [STEPS-1:0][M_MAX-1:0] xchg_delta;
+  logic [STEPS-1:0] read_valid;
+  state_t [STEPS-1:0] read_state;
 
-  rsc_metric_manager u_metric_manager (
+  rsc_metric_manager #(
+      .STEPS(STEPS)
+  ) u_metric_manager (
       .clk             (clk),
       .rst_n           (rst_n),
       .mode            (mode),
-      .nu              (table_in.nu),
+      .nu              (nu),
       .tie_pred1       (table_in.tie_pred1),
       .lab_m           (table_in.lab_m),
       .lab_c           (table_in.lab_c),
