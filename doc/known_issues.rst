@@ -82,10 +82,30 @@ Two steps a clock
        manager's add-compare-select (52 levels). The register exchange has 7.082 ns (reliability update) and
        8.487 ns (hard decisions), and the output calculator 9.617 ns. The max-log-MAP engine alone and the whole
        large build had no timing results on this tree yet. Timing is before placement and without wire delay.
-   * - The formal proofs of the metric manager and the max-log-MAP recursion run at one step a clock.
+   * - Three lemmas of the two-step metric manager proof are not proved in full: ``lemma_compare`` (the radix-4
+       compare gives the results of two one-step compares), ``lemma_minimum`` (the minimum kept beside the loop is the
+       smallest survivor) and, with four states, ``lemma_mu`` (the minimum subtracted after a clock is that of single
+       steps).
+     - The tasks of ``make formal`` at two steps a clock take them as assumptions, so their verdicts hold only where the
+       lemmas do (Formal verification guide, section Single steps of the metric manager). The task ``radix4``, the
+       compare alone with free inputs, had no verdict after 6 minutes with ``abc pdr``, and after 2 and 1.5 minutes
+       with ``smtbmc`` on yices and bitwuzla. The bounded tasks ``steps2_nu1_minimum`` and ``steps2_nu2_minimum``
+       (depth 6, yices) were still at clock 3 after 3 minutes, and ``abc pdr`` on the first of them had no verdict
+       after 9 minutes. ``steps2_nu2_mu`` was stopped after 10 minutes of induction, while ``steps2_nu1_mu`` proves
+       the lemma with two states in 14 seconds. These tasks stay in ``metric.sby`` outside its defaults. The lemmas
+       run as ``a_lemma_compare``, ``a_lemma_minimum`` and ``a_lemma_mu`` of ``rsc_metric_steps_fchk`` in every
+       simulation at two steps a clock, and passed ``metric_random_steps2`` and ``siso_corner_steps2``
+       (``make test BUILD=large SEED=1``).
+   * - The two-step metric manager proofs fix the trellis size per task, with ``nu`` of 1 and 2.
+     - A change of table size between windows is proved at one step a clock (task ``steps1``) and left to simulation
+       at two. Trellises of 8 and 16 states rest on simulation at both step counts.
+   * - The max-log-MAP recursion proof runs at one step a clock.
      - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
-       minutes and were stopped. Normalization at two steps rests on the bound assertions of ``rsc_metric_radix4_chk``
-       and of the recursion's checker in simulation. The interleaver's two-step proofs run in ``make formal``.
+       minutes and were stopped, and no later attempt was made. Normalization and single steps of the two-step
+       recursion rest on the recursion's checker in simulation.
+   * - The run time of ``make formal`` with ``FORMAL_PARALLEL`` = 4 was not measured.
+     - It was measured only with ``FORMAL_PARALLEL=2`` (README, section Results), on a machine shared with other
+       builds.
    * - No datapath test at two steps a clock makes a merged write of two steps to one ``E_i2o`` word.
      - ``rsc_dp_tb`` counts the same-word ``E_i2o`` write pairs, and every ``dp_*_steps2`` test reported none
        (``make test BUILD=large SEED=1``). ``a_merged_lanes_apart`` of ``rsc_ext_mem_chk`` therefore sees merged pairs

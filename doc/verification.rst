@@ -566,6 +566,12 @@ Results in step order           ``rsc_siso_chk``: ``a_result_order`` per slot ag
                                 ``a_value_order`` (every owned extrinsic lands at its place in step order),
                                 ``a_word_order`` (words in order, port A first) and ``a_decision_order`` (every
                                 info-bit decision at its bit of its word)
+Two steps give the results of   ``rsc_metric_steps_fchk``, bound to every metric manager, against its own reference of
+single steps                    single steps: ``a_win_equal``, ``a_delta_equal``, ``a_best_equal``, ``a_metric_equal``
+                                and ``a_steps_taken``, the loop invariants ``a_loop_above`` and ``a_loop_minimum``,
+                                and the lemmas of the two-step proof, among them ``a_lemma_compare`` and
+                                ``a_lemma_minimum``, which no formal task proves (Formal verification guide, section
+                                Single steps of the metric manager)
 No step taken on a clock whose  ``rsc_siso_chk``: ``a_step_taken``, the exchange steps per slot equal the valids
 step valid is low               three clocks before. ``rsc_metric_radix4_chk``: ``a_hold_without_step`` (the stored
                                 metrics hold on a clock without a valid step) and ``a_pair_with_both_valid`` (the loop
@@ -608,7 +614,13 @@ reverse slot order
 reverse slot order
 ``rsc_ram_cell``: ``B_CLK`` of the dual-port macro tied  ``ram_dual``              read data of port B
 low
+``rsc_metric_manager``: the first step's minimum         ``metric_random_steps2``  ``a_lemma_middle``
+subtracted one too small in the loop
 =======================================================  ========================  ============================
+
+The copy of the last row was compiled by hand with the testbench's file lists at ``STEPS`` = 2 and run with the
+plusargs of ``metric_random_steps2`` at seed 1. ``a_lemma_middle`` of ``rsc_metric_steps_fchk`` stopped it at the
+first clock of two steps that it checked.
 
 The simulation model of the dual-port 1024x16 macro takes port A on ``A_CLK`` and port B on ``B_CLK``, and every
 instance drives both from ``clk``. A write pair to one word in the same time step corrupts the word, and a read of a
@@ -786,23 +798,40 @@ Formal proofs
 -------------
 
 ``make formal`` proves the properties below with SymbiYosys at small sizes, and the Formal verification guide gives
-their harnesses, sizes and limits. Every proof uses ``abc pdr`` and holds without a depth bound. Each property is also
-written as concurrent SVA in a checker that ``dv/chk.f`` binds into every simulation of its unit. The QPP proofs run at
-one and two steps a clock. The max-log-MAP proof runs at one step a clock, where it also proves that the recursion
-equals the checker's own one-step recursion, and the two-step form of that check runs only in simulation.
+their harnesses, sizes, tasks and limits. Each property is also written as concurrent SVA in a checker that
+``dv/chk.f`` binds into every simulation of its unit. The target runs ``FORMAL_PARALLEL`` tasks at a time (4 unless
+set) and prints every property's verdict with ``unbounded`` or its depth. At two steps a clock the QPP proofs show
+that each port of a bank has at most one access a clock and that the two steps never address one value, and the
+metric manager proofs show that no subtraction of a minimum borrows, so normalization keeps every metric difference.
 
-==================================  ========================  =====================================================
-Property                            Unit                      Sizes
-==================================  ========================  =====================================================
-bank conflict-freedom               ``rsc_qpp_gen``           S of 2, 4 and 8, N from 16 to 56, one and two steps
-                                                              a clock
-normalization safety                ``rsc_metric_manager``    B = 8, trellises of 2 and 4 states
-normalization safety and single      ``rsc_map_recursion``     B = 8, trellises of 2 and 4 states, backward from equal,
-steps                                                         state-0 and handed-over metrics, forward, one step a
-                                                              clock
-completion progress and order       ``rsc_job_engine``        rings of 2 and 4 entries, memory answering within 2
-                                                              cycles
-==================================  ========================  =====================================================
+==============================  ======================  ========================================  ======================
+Property                        Unit                    Sizes                                     Engine and bound
+==============================  ======================  ========================================  ======================
+bank conflict-freedom           ``rsc_qpp_gen``         S of 2, 4 and 8, N from 16 to 56, one     ``abc pdr``, unbounded
+                                                        and two steps a clock, odd W at two
+                                                        steps
+normalization safety            ``rsc_metric_manager``  B = 8, trellises of 2 and 4 states, one   ``abc pdr``, unbounded
+                                                        step a clock
+results of single steps         ``rsc_metric_manager``  B = 8, trellises of 2 and 4 states, one   k-induction at depth
+                                                        step a clock                              4, unbounded
+results of single steps         ``rsc_metric_manager``  B = 8, 2 or 4 states per task, two steps  k-induction at depth 3
+                                                        a clock, under two unproved lemmas        and 4, unbounded
+normalization and single steps  ``rsc_map_recursion``   B = 8, trellises of 2 and 4 states, four  ``abc pdr``, unbounded
+                                                        start rules, one step a clock
+completion progress and order   ``rsc_job_engine``      rings of 2 and 4 entries, memory          ``abc pdr``, unbounded
+                                                        answering within 2 cycles
+==============================  ======================  ========================================  ======================
+
+The two-step metric manager proof is split into tasks that prove lemmas of one clock and invariants of the registers
+(Formal verification guide, section Single steps of the metric manager). Its lemmas ``lemma_compare`` (the radix-4
+compare equals two one-step compares) and ``lemma_minimum`` (the minimum kept for the next clock) are assumed and not
+proved, because no run of them finished, so they rest on simulation (Known issues). The max-log-MAP proof runs at one
+step a clock, and the two-step form of its single-step check runs only in simulation.
+
+``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` ran its 36 default tasks in 518 seconds on a shared 8-core
+machine and proved 671 properties without a depth bound: 67 in ``qpp``, 186 in ``metric``, 405 in ``map`` and 13 in
+``job``. The longest task was the ``map`` task ``backward_handover`` at 324 seconds. A run with 4 tasks at a time was
+not measured.
 
 Mutants
 -------

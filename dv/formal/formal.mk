@@ -20,17 +20,17 @@ formal:
 		sby --dumpdefaults dv/formal/$$job.sby | sed "s/^/$$job /"; \
 	done > $(FORMAL_OUT)/tasks.txt
 	@echo "formal: $$(wc -l < $(FORMAL_OUT)/tasks.txt) tasks, $(FORMAL_PARALLEL) at a time, logs in $(FORMAL_OUT)"
-	@start=$$SECONDS; \
+	@start=$$(date +%s); \
 	xargs -P $(FORMAL_PARALLEL) -L 1 sh -c ' \
 		log=$(FORMAL_OUT)/$$0_$$1.log; \
 		TMPDIR=/tmp timeout $(FORMAL_TASK_TIMEOUT) sby -f --prefix $(FORMAL_OUT)/$$0 dv/formal/$$0.sby $$1 > $$log 2>&1; \
 		echo "formal: $$0/$$1 ended with $$(grep -o "DONE ([A-Z]*" $$log | tail -n 1 | cut -c7-) after $$(grep -o "Elapsed clock time.*(\([0-9]*\))" $$log | grep -o "[0-9]*)$$" | tr -d ")") s"' \
 		< $(FORMAL_OUT)/tasks.txt; \
-	echo "formal: all tasks ended after $$((SECONDS - start)) s"
+	echo "formal: all tasks ended after $$(($$(date +%s) - start)) s"
 	@failed=""; \
 	while read job task; do \
 		verdicts=$$(sby --statusfmt csv --latest $(FORMAL_OUT)/$$job"_"$$task 2> /dev/null | awk -F, -v job=$$job -v task=$$task ' \
-			NR > 1 && $$7 == "ASSERT" { \
+			NR > 1 && $$2 == task && $$7 == "ASSERT" { \
 				name = $$5; sub(/.*_fchk\./, "", name); sub(/^[^.]*_fh\./, "", name); \
 				how = ($$3 == "prove") ? "unbounded" : "depth " $$10; \
 				printf "%s %s/%s %s (%s)\n", ($$8 == "PASS" ? "proved" : "FAIL"), job, task, name, how; \

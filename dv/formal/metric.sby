@@ -8,12 +8,12 @@ steps2_nu1_middle lemma nu1 middle default
 steps2_nu1_survivors lemma nu1 survivors default
 steps2_nu1 nu1 state default
 steps2_nu2_inputs lemma nu2 inputs default
-steps2_nu2_mu lemma nu2 mu default
 steps2_nu2_first lemma nu2 first default
 steps2_nu2_middle lemma nu2 middle default
 steps2_nu2_survivors lemma nu2 survivors default
 steps2_nu2 nu2 state default
 radix4 unit
+steps2_nu2_mu lemma nu2 mu
 steps2_nu1_minimum bounded nu1 minimum
 steps2_nu2_minimum bounded nu2 minimum
 

@@ -79,7 +79,7 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | none set | 0.57 dB (whole frame 13.60 dB), on the same earlier tree | same runs |
 | Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | at most the damaged frame lost and relock at the next marker in 99 % of trials, at the Eb/N0 of the model's BER of 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Bounded recovery, cycles from an abort, AXI error response or parity error to the completion write and the next descriptor fetch | completion written and ready again within 256 cycles | at most 176 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests on an earlier tree that counted parity cases from the flip, at most 77 cycles (large build) and 85 cycles (small build) from the failing read in `top_parity` with seeds 1 to 10 | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity`, `make test BUILD=large TEST=top_parity SEED=n` and `BUILD=small`, n = 1 to 10 |
-| Formal properties (interleaver banks, one and two steps a clock, normalization, completion progress) | all proved | 525 of 525 proved, unbounded (interleaver 43, metric manager 64, max-log-MAP recursion 405, job engine 13) | `make formal` (run by `bash .ci/run`) |
+| Formal properties (interleaver banks and ports, one and two steps a clock, normalization, metric manager against single steps, completion progress) | all proved | 671 of 671 proved, unbounded (interleaver 67, metric manager 186, max-log-MAP recursion 405, job engine 13), in 518 s with 2 tasks at a time; the two-step metric manager tasks hold under three lemmas that no task proves (Known issues) | `make formal` (run by `bash .ci/run`) |
 | Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 41 faults, 23 drawn in control logic and 18 in other logic: 37 killed, 1 proved equivalent with eqy, 2 waived with a reason, and m044 (a size check of `rsc_ram_cell` that builds no hardware) survives, listed in the known issues, so the target is missed by one; the rows whose lines moved into `rsc_acs` or changed with the `STEPS` parameter follow their new text | `python3 dv/mutants/run_mutants.py --parallel 3`, which is `make mutants` with three at a time (`make mutants` is run by `bash .ci/run`) |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.100 ns, no failing path, max-log-MAP recursions 7.729 ns; large build 6.486 ns on an earlier tree (the run of this tree was not finished, see known issues) | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 509,772 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,221 cells (1.38 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 1,739,648 cells (28.16 mm^2) and 66 macros (3.82 mm^2) on an earlier tree | same runs |
