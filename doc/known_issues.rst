@@ -74,10 +74,30 @@ Two steps a clock
        iterations a job takes 14,495 (SOVA) and 15,447 (max-log-MAP) cycles, above the budgets of 13,960 and 14,730
        but below the 16,456 clocks of a frame that ``top_steps_throughput_gen`` and ``top_steps_throughput_map_gen``
        assert.
-   * - The formal proofs of the metric manager and the max-log-MAP recursion run at one step a clock.
+   * - Three lemmas of the two-step metric manager proof are not proved in full: ``lemma_compare`` (the radix-4
+       compare gives the results of two one-step compares), ``lemma_minimum`` (the minimum kept beside the loop is the
+       smallest survivor) and, with four states, ``lemma_mu`` (the minimum subtracted after a clock is that of single
+       steps).
+     - The tasks of ``make formal`` at two steps a clock take them as assumptions, so their verdicts hold only where the
+       lemmas do (Formal verification guide, section Single steps of the metric manager). The task ``radix4``, the
+       compare alone with free inputs, had no verdict after 6 minutes with ``abc pdr``, and after 2 and 1.5 minutes
+       with ``smtbmc`` on yices and bitwuzla. The bounded tasks ``steps2_nu1_minimum`` and ``steps2_nu2_minimum``
+       (depth 6, yices) were still at clock 3 after 3 minutes, and ``abc pdr`` on the first of them had no verdict
+       after 9 minutes. ``steps2_nu2_mu`` was stopped after 10 minutes of induction, while ``steps2_nu1_mu`` proves
+       the lemma with two states in 14 seconds. These tasks stay in ``metric.sby`` outside its defaults. The lemmas
+       run as ``a_lemma_compare``, ``a_lemma_minimum`` and ``a_lemma_mu`` of ``rsc_metric_steps_fchk`` in every
+       simulation at two steps a clock, and passed ``metric_random_steps2`` and ``siso_corner_steps2``
+       (``make test BUILD=large SEED=1``).
+   * - The two-step metric manager proofs fix the trellis size per task, with ``nu`` of 1 and 2.
+     - A change of table size between windows is proved at one step a clock (task ``steps1``) and left to simulation
+       at two. Trellises of 8 and 16 states rest on simulation at both step counts.
+   * - The max-log-MAP recursion proof runs at one step a clock.
      - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
-       minutes and were stopped. Normalization at two steps rests on the bound assertions of ``rsc_metric_radix4_chk``
-       and of the recursion's checker in simulation. The interleaver's two-step proofs run in ``make formal``.
+       minutes and were stopped, and no later attempt was made. Normalization and single steps of the two-step
+       recursion rest on the recursion's checker in simulation.
+   * - The run time of ``make formal`` with ``FORMAL_PARALLEL`` = 4 was not measured.
+     - It was measured only with ``FORMAL_PARALLEL=2`` (README, section Results), on a machine shared with other
+       builds.
    * - A max-log-MAP result of a step that came alone in the middle of a stream leaves in the slot counted from the
        stream's first step, not in the slot of its step.
      - Only the outer half has such single steps (gearbox bubbles), and ``rsc_out_gearbox`` packs results in step
