@@ -685,8 +685,8 @@ large  SOVA         general      14,495   226.5 us     ``make test BUILD=large T
 large  max-log-MAP  general      15,447   241.4 us     ``make test BUILD=large TEST=top_steps_throughput_map_gen``
 small  SOVA         accumulator  100,019  1,562.8 us   ``make test BUILD=small TEST=top_throughput_small``
 small  max-log-MAP  accumulator  101,739  1,589.7 us   ``make test BUILD=small TEST=top_throughput_small_map``
-small  SOVA         general      108,221  1,691.0 us   ``make test BUILD=small TEST=top_throughput_small_gen``
-small  max-log-MAP  general      109,933  1,717.7 us   ``make test BUILD=small TEST=top_throughput_small_map_gen``
+small  SOVA         general      108,187  1,690.4 us   ``make test BUILD=small TEST=top_throughput_small_gen``
+small  max-log-MAP  general      109,899  1,717.2 us   ``make test BUILD=small TEST=top_throughput_small_map_gen``
 =====  ===========  ===========  =======  ===========  ===================================================
 
 Concurrent requests

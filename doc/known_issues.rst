@@ -244,9 +244,8 @@ Implementation and sign-off
        the coverage builds of ``rsc_tb_top`` and ``rsc_dp_tb`` at ``STEPS`` = 2 took longer, so every top-level and
        datapath test failed with ``compile timed out``. Finished under a limit of two hours, the coverage build of
        ``rsc_dp_tb`` with ``-GSTEPS=2`` took 1,286 s (Verilator 242 s, C++ 1,044 s). The limit in the script was
-       not changed. The large build already runs at ``STEPS`` = 2, so every large-build test registered with
-       ``-GSTEPS=2`` compiles a second, identical model of its testbench. While that compile runs, the tests that
-       wait for it hold the runner's slots, so no other test runs.
+       not changed. A large-build test registered with ``-GSTEPS=2`` now shares the build's own model, because
+       the runner drops a parameter that the build already sets.
    * - The coverage of this tree was measured on part of the large build's tests, and not on the small build.
      - 174 of the 288 large-build tests ran with coverage (every test of two steps a clock, the receive and control
        tests, most encoder tests, the top-level abort, error, parity and cover tests and part of the rest). 171

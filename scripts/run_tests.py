@@ -386,9 +386,12 @@ def main():
             print(text, flush=True)
 
     results = {name: ("FAIL", "test not registered", 0.0, None, "missing") for name in missing}
+    # Drop a test's parameter that the build already sets, so that the test shares the build's model
+    defaults = {f"-GS={BUILD_SIZES[args.build]}", f"-GSTEPS={BUILD_STEPS[args.build]}"}
     groups = {}
     for test in chosen:
-        groups.setdefault((test.top, test.filelist), []).append(test)
+        test.params = tuple(param for param in test.params if param not in defaults)
+        groups.setdefault((test.top, test.filelist, test.params), []).append(test)
     compile_jobs = args.jobs or max(2, cores // 2)
     compiler = CompileCache(args.out, args.build, compile_jobs, say, args.coverage)
     shown = set()

@@ -68,7 +68,7 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Throughput in max-log-MAP mode with the general inner code, same jobs | 18 Mbit/s large, 4.8 Mbit/s small | 31.86 Mbit/s large (16,456 cycles per job), 4.77 Mbit/s small (109,903 cycles per job), small missed, see known issues | `make test BUILD=large TEST=top_throughput_large_map_gen`, `make test BUILD=small TEST=top_throughput_small_map_gen` |
 | Decode cycles at two steps a clock, decode datapath of the large build at `STEPS` = 2, rate 1/2, exactly 8 iterations, job start to done | under 16,456, the clocks of one frame | 13,362 SOVA and 14,319 max-log-MAP at K = 8,188, 14,341 max-log-MAP at K = 8,192 (budgets with the job overhead 13,960 and 14,730) | `make test BUILD=large TEST=dp_k8188_r12_steps2,dp_k8188_r12_map_steps2,dp_k8192_r12_map_steps2` |
 | Decode cycles of the large build, K = 8,192, rate 1/2, memory latency 40, descriptor fetch to completion write, 8 iterations | under 16,456, the clocks of one frame | 13,482 SOVA and 14,442 max-log-MAP, 14,495 and 15,447 with the general inner code (budgets 13,960 and 14,730) | `make test BUILD=large TEST=top_steps_throughput,top_steps_throughput_map,top_steps_throughput_gen,top_steps_throughput_map_gen` |
-| Latency of the small build, descriptor fetch to completion write response, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, frame already captured | none set | 100,019 cycles SOVA and 101,739 max-log-MAP, 108,221 and 109,933 with the general inner code | `make test BUILD=small TEST=top_throughput_small,top_throughput_small_map,top_throughput_small_gen,top_throughput_small_map_gen` |
+| Latency of the small build, descriptor fetch to completion write response, K = 8,192, rate 1/2, exactly 8 iterations, memory latency 40, frame already captured | none set | 100,019 cycles SOVA and 101,739 max-log-MAP, 108,187 and 109,899 with the general inner code | `make test BUILD=small TEST=top_throughput_small,top_throughput_small_map,top_throughput_small_gen,top_throughput_small_map_gen` |
 | Decode cycles of the same jobs at 16 iterations | under the budgets 27,320 SOVA and 28,860 max-log-MAP | 26,554 SOVA and 28,482 max-log-MAP, 27,567 and 29,487 with the general inner code, both missed, see known issues | `make test BUILD=large TEST=top_steps_throughput_16,top_steps_throughput_16_map,top_steps_throughput_16_gen,top_steps_throughput_16_map_gen` |
 | Fixed-point loss at a BER of 1e-4, K = 2,048, rate 1/2 | 0.1 dB | -0.020 dB, the fixed point ahead (fixed point 2.002 dB, floating point 2.022 dB) | `make model MODEL_ARGS="--points 1.95,2.00,2.05 --max-bits 1e7 --workers 3"` |
 | Reference check, information bits and errors per point | at least 1,000,000 bits and 100 errors | 1,179,648 bits with 726 fixed-point and 553 floating-point errors at 1.95 dB, 2,064,384 bits with 210 and 236 at 2.00 dB, 1,474,560 bits with 102 and 125 at 2.05 dB | the same run |
