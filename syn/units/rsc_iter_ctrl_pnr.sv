@@ -5,6 +5,8 @@ module rsc_iter_ctrl_pnr
 #(
     // Small build, whose decision memory is in macros, not in flops past the layout limit
     parameter  int unsigned S          = S_SMALL,
+    // Dual-port extrinsic banks at two steps a clock
+    parameter  int unsigned STEPS      = 1,
     localparam int unsigned SHIFT_W    = 5,
     localparam int unsigned LANE_W     = (S > 1) ? $clog2(S) : 1,
     localparam int unsigned W_MAX      = N_MAX / S,
@@ -65,22 +67,22 @@ module rsc_iter_ctrl_pnr
     input logic    [AXI_ADDR_W-1:0] parity_addr,
 
     // Outer to inner extrinsic array
-    input  logic [S-1:0]                 o2i_req,
-    input  logic [S-1:0]                 o2i_we,
-    input  logic [S-1:0][    WORD_W-1:0] o2i_addr,
-    input  logic [S-1:0][EXT_PAIR_W-1:0] o2i_wdata,
-    input  logic [S-1:0][EXT_PAIR_W-1:0] o2i_wmask,
-    output logic [S-1:0][EXT_PAIR_W-1:0] o2i_rdata,
-    output logic [S-1:0][           1:0] o2i_parity_err,
+    input  logic [STEPS-1:0][S-1:0]                 o2i_req,
+    input  logic [STEPS-1:0][S-1:0]                 o2i_we,
+    input  logic [STEPS-1:0][S-1:0][    WORD_W-1:0] o2i_addr,
+    input  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] o2i_wdata,
+    input  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] o2i_wmask,
+    output logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] o2i_rdata,
+    output logic [STEPS-1:0][S-1:0][           1:0] o2i_parity_err,
 
     // Inner to outer extrinsic array
-    input  logic [S-1:0]                 i2o_req,
-    input  logic [S-1:0]                 i2o_we,
-    input  logic [S-1:0][    WORD_W-1:0] i2o_addr,
-    input  logic [S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
-    input  logic [S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
-    output logic [S-1:0][EXT_PAIR_W-1:0] i2o_rdata,
-    output logic [S-1:0][           1:0] i2o_parity_err,
+    input  logic [STEPS-1:0][S-1:0]                 i2o_req,
+    input  logic [STEPS-1:0][S-1:0]                 i2o_we,
+    input  logic [STEPS-1:0][S-1:0][    WORD_W-1:0] i2o_addr,
+    input  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_wdata,
+    input  logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_wmask,
+    output logic [STEPS-1:0][S-1:0][EXT_PAIR_W-1:0] i2o_rdata,
+    output logic [STEPS-1:0][S-1:0][           1:0] i2o_parity_err,
 
     // Decision memory
     input  logic [         S-1:0]                 dec_wr_req,
@@ -146,7 +148,8 @@ module rsc_iter_ctrl_pnr
 
   rsc_ext_mem #(
       .S    (S),
-      .DEPTH(EXT_DEPTH)
+      .DEPTH(EXT_DEPTH),
+      .STEPS(STEPS)
   ) u_e_o2i (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -161,7 +164,8 @@ module rsc_iter_ctrl_pnr
 
   rsc_ext_mem #(
       .S    (S),
-      .DEPTH(EXT_DEPTH)
+      .DEPTH(EXT_DEPTH),
+      .STEPS(STEPS)
   ) u_e_i2o (
       .clk       (clk),
       .rst_n     (rst_n),
