@@ -8,6 +8,15 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export PLATFORM = ihp-sg13g2
 export VERILOG_TOP_PARAMS ?= S 2
 
+# Settings by unit
+# A setting named after the layout top, such as DIE_SIDE_rsc_encoder_pnr, applies to that unit.
+# Where the unit's floorplan differs between one and two steps a clock, a setting that ends in
+# the top's STEPS value, such as DIE_SIDE_rsc_llr_store_pnr_steps2, comes first.
+TOP_STEPS := $(or $(shell echo '$(VERILOG_TOP_PARAMS)' | sed -nE 's/(^|.* )STEPS ([0-9]+).*/\2/p'),1)
+unit_setting = $(or $($(1)_$(DESIGN_NAME)_steps$(TOP_STEPS)),$($(1)_$(DESIGN_NAME)))
+unit_file = $(firstword $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_steps$(TOP_STEPS)_$(1)) \
+  $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_$(1)))
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_FILES := $(addprefix $(REPO_ROOT)/,$(shell grep -v '^\#' $(REPO_ROOT)/rtl/rsc_large.f)) \
@@ -64,8 +73,8 @@ export ADDITIONAL_GDS += $(foreach m,$(DUAL_PORT_MACROS),$(DUAL_PORT_DIR)/gds/$(
 
 # Sign-off corners
 export CORNERS = slow fast
-export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(DESIGN_NAME)),0.2)
-export REPAIR_BUFFER_PERCENT = $(or $(REPAIR_BUFFER_PERCENT_$(DESIGN_NAME)),20)
+export HOLD_SLACK_MARGIN = $(or $(call unit_setting,HOLD_SLACK_MARGIN),0.2)
+export REPAIR_BUFFER_PERCENT = $(or $(call unit_setting,REPAIR_BUFFER_PERCENT),20)
 export PRE_CTS_TCL = $(REPO_ROOT)/syn/repair_limits.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/repair_limits.tcl
 
@@ -115,6 +124,9 @@ DIE_SIDE_rsc_output_calc = 240
 # The LLR store's 32 macros fill 69 % of its core. The macro placer needed a 1,700 um die and
 # scattered the banks, so a grid of four rows with the pins facing a channel is fixed instead.
 DIE_SIDE_rsc_llr_store_pnr = 1560
+# At two steps a clock each bank of each buffer is one dual-port macro of 403 um by 385 um. The 16
+# stand in four rows of four, with a column pitch of 12 strap pitches, which needs a 1,900 um die.
+DIE_SIDE_rsc_llr_store_pnr_steps2 = 1900
 
 # The encoder's 3,301 port bits fit 800 um, but there its cells filled 57 % of the core left by
 # its two macros after placement, and 940 um brings them near 35 %.
@@ -134,6 +146,9 @@ HOLD_SLACK_MARGIN_rsc_encoder_pnr = 0.3
 # and the pins only at the band ends, it needs a 1,700 um die, and global routing of
 # make pnr DESIGN=rsc_iter_ctrl_pnr ends without overflow.
 DIE_SIDE_rsc_iter_ctrl_pnr = 1700
+# At two steps a clock each extrinsic array bank is four dual-port macros in place of one 4096x16
+# macro. Their grid of four by four and the decision memory column beside it take a 2,600 um die.
+DIE_SIDE_rsc_iter_ctrl_pnr_steps2 = 2600
 
 # The large build's decision memory (rsc_dec_mem at S = 8) has 16 macros of 784 um by 64 um in
 # two columns of four facing pairs. The macros block both vertical routing layers (Metal2 and
@@ -170,31 +185,31 @@ REPAIR_BUFFER_PERCENT_rsc_map_buffer_pnr = 100
 # most of them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
 PLACE_DENSITY_rsc_map_llr_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_map_llr_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
-export SYNTH_MEMORY_MAX_BITS = $(or $(SYNTH_MEMORY_MAX_BITS_$(DESIGN_NAME)),4096)
+export SYNTH_MEMORY_MAX_BITS = $(or $(call unit_setting,SYNTH_MEMORY_MAX_BITS),4096)
 
 ifeq ($(DESIGN_NAME),rsc_job_engine_pnr)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
-DIE_SIDE ?= $(DIE_SIDE_$(DESIGN_NAME))
+DIE_SIDE ?= $(call unit_setting,DIE_SIDE)
 ifneq ($(DIE_SIDE),)
 export DIE_AREA = 0 0 $(DIE_SIDE) $(DIE_SIDE)
 export CORE_AREA := 20 20 $(shell expr $(DIE_SIDE) - 20) $(shell expr $(DIE_SIDE) - 20)
 else
-export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),35)
+export CORE_UTILIZATION ?= $(or $(call unit_setting,CORE_UTILIZATION),35)
 endif
-export PLACE_DENSITY ?= $(or $(PLACE_DENSITY_$(DESIGN_NAME)),0.6)
+export PLACE_DENSITY ?= $(or $(call unit_setting,PLACE_DENSITY),0.6)
 
 # Global routing capacity
 # The platform holds back 5 % of every routing layer. A unit whose detailed routing starts with
 # many Metal2 shorts gets more held back on Metal2 and Metal3, so that long wires go up to Metal4
 # and Metal5, which are otherwise nearly empty.
 export FASTROUTE_TCL = $(REPO_ROOT)/syn/fastroute.tcl
-export GRT_LAYER_ADJUSTMENT = $(or $(GRT_LAYER_ADJUSTMENT_$(DESIGN_NAME)),Metal2-Metal5 0.05)
-export MACRO_PLACE_HALO ?= $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),40 40)
+export GRT_LAYER_ADJUSTMENT = $(or $(call unit_setting,GRT_LAYER_ADJUSTMENT),Metal2-Metal5 0.05)
+export MACRO_PLACE_HALO ?= $(or $(call unit_setting,MACRO_PLACE_HALO),40 40)
 # Fixed macro locations, for a unit that has a file of them
-export MACRO_PLACEMENT_TCL = $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_macros.tcl)
+export MACRO_PLACEMENT_TCL = $(call unit_file,macros.tcl)
 # Pin segments, for a unit that has a file of them
-export PRE_IO_PLACEMENT_TCL = $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_pins.tcl)
+export PRE_IO_PLACEMENT_TCL = $(call unit_file,pins.tcl)
 
 # The power ring ends 16.5 um outside the core, and with less than 20 um to the die edge its
 # Metal3 vias come too close to the pins on the left and right edges
