@@ -106,9 +106,9 @@ REPAIR_BUFFER_PERCENT_rsc_dec_mem = 100
 # The output packer's detailed routing started with 22,882 violations at a density of 0.6 and
 # with 14,159 at 0.4 with more of Metal2 and Metal3 kept free.
 DIE_SIDE_rsc_qpp_gen_pnr = 280
-# At two steps a clock the generator gives two addresses a clock, so its die keeps the cells of up to twice the
-# one-step unit near the same utilization.
-DIE_SIDE_rsc_qpp_gen_pnr_steps2 = 380
+# At two steps a clock its 6,709 cells (73,791 um^2) filled 66 % of the core of a 380 um die, near where it stalled
+# at one step, so its die brings them near 40 %.
+DIE_SIDE_rsc_qpp_gen_pnr_steps2 = 480
 DIE_SIDE_rsc_out_packer_pnr = 800
 PLACE_DENSITY_rsc_out_packer_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_out_packer_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
