@@ -268,8 +268,9 @@ Layout
 ``make pnr DESIGN=<unit>_pnr`` lays out one unit of the large build with the OpenROAD flow at 64 MHz. It is timed at
 the slow (1.08 V, 125 C) and fast (1.32 V, -55 C) corners against ``syn/rsc.sdc``, which gives every port a maximum
 delay of 4.0 ns and a minimum delay of 0.5 ns. A setting that differs between units is given in ``syn/config.mk`` by a
-variable named after the layout top, such as ``DIE_SIDE_rsc_encoder_pnr``, and ``PNR_STEP=place`` stops the run after
-placement.
+variable named after the layout top, such as ``DIE_SIDE_rsc_encoder_pnr``. Where a unit needs another setting at two
+steps a clock, a variable that also ends in the top's ``STEPS`` value, such as ``DIE_SIDE_rsc_llr_store_pnr_steps2``,
+takes precedence in a run at that value. ``PNR_STEP=place`` stops the run after placement.
 
 The full design is far past 40,000 cells (about 130,000 cells per SISO engine and 1.18 million for the large build, see
 the section Synthesis and timing), so ``make pnr`` lays it out one unit at a time from the one config in
@@ -352,6 +353,17 @@ where the two buffers of each bank and column face each other across a 146 um ba
 separates the two blocks. Every band runs out to a core edge, and ``syn/units/rsc_iter_ctrl_pnr_pins.tcl`` places the
 port pins only where an edge meets a band or the spine, so that no port wire has to pass a macro on its way to the
 cells.
+
+At two steps a clock both units have dual-port macros (``RM_IHPSG13_2P_1024x16_c2_bm_bist``, 403 um wide and 385 um
+high, with every pin along one long edge), and a floorplan file whose name ends in ``_steps2_macros.tcl`` replaces the
+one above. Each of the LLR store's 16 banks is one such macro. They stand in four rows of four on a 1,900 um die, the
+two rows of each buffer face each other across a 109 um channel, and the buffers sit back to back. Each of the
+iteration controller's extrinsic array banks is four of them, where one 4096x16 macro holds it at one step a clock. The
+16 stand in a grid of four by four on the left of a 2,600 um die, and the two rows of each array face a 459 um band of
+cells. The decision memory column is placed as at one step a clock, behind a 124 um spine, and the same pin file
+applies. In both grids the column pitch is 12 strap pitches (453.6 um), so that every column clears the TopMetal1
+straps as the first one does. The macro grid of the power network (``syn/pdn.tcl``) straps the dual-port macros as it
+does the single-port ones.
 
 The large build's decision memory (``rsc_dec_mem``) has its 16 macros in two columns, one for each buffer. Banks 2k
 and 2k + 1 face each other with their pins across a 200 um channel, and the pairs sit back to back with a 20 um gap
@@ -448,9 +460,10 @@ Three units have a layout top of reduced size:
   (12,418 buffers) with all four (``DESIGN_PARAMS="SLOTS 4"``), above it, because each slot adds about 4,000 cells of
   registers, selection and buffers.
 
-Every layout top elaborates ``STEPS`` = 1, as both shipped builds do. The tops of the LLR store, the QPP generator, the
-SOVA engine and its reliability update, and the max-log-MAP engine and recursion have a ``STEPS`` parameter that
-``DESIGN_PARAMS`` can set to 2. No layout at two steps a clock is reported in this section.
+Every layout top elaborates ``STEPS`` = 1 unless ``DESIGN_PARAMS`` sets it. The tops of the LLR store, the QPP
+generator, the iteration controller, the SOVA engine and its reliability update, and the max-log-MAP engine and
+recursion have a ``STEPS`` parameter, and so do the SISO sub-units that are laid out from their own modules. The
+section Two steps a clock below gives their layouts at ``STEPS`` = 2.
 
 The job engine's layout top has 5,575 port bits, which are the selected slot's configuration, the two job ports and one
 port for the CRC column matrix that the decoder and the encoder share. Two tracks apart they would need a 1,270 um die,
@@ -506,6 +519,90 @@ flow's default of 4,096 bits. Every write data bit of a buffer goes from its por
 flops, so the buffer is repaired for hold to a 0.1 ns margin with a buffer limit of 100 %, as the other units with flop
 inputs. The LLR stage's first detailed routing pass at a placement density of 0.6 ended with 21,883 violations, most of
 them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
+
+Two steps a clock
+~~~~~~~~~~~~~~~~~
+
+The large build takes two steps a clock, so a unit whose RTL took the ``STEPS`` parameter is laid out with
+``DESIGN_PARAMS`` setting it to 2, for example ``make pnr DESIGN=rsc_htu DESIGN_PARAMS="STEPS 2"``, and the LLR store
+and the QPP generator keep the large build's S = 8. The iteration controller keeps the reduced S = 2 of its layout top,
+where its extrinsic banks become four dual-port macros each (see Macro floorplans). Each run is made in a worktree of
+its own, because the work folder ``build/pnr/<unit>`` does not depend on ``DESIGN_PARAMS``.
+
+The LLR stage ``rsc_map_llr`` has no ``STEPS`` parameter, and the engine takes one instance per step, so its layout
+above holds at two steps a clock. The alpha buffer keeps its 131 bits at ``STEPS`` = 2, where each of its two
+instances is 16 entries deep in place of 32, so it is not laid out again.
+
+The cell counts below are from the flow's synthesis step, at ``STEPS`` = 1 from the passing layouts in Layout results,
+which are from the tree before the parameter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Layout top
+     - Cells at ``STEPS`` = 1
+     - Cells at ``STEPS`` = 2
+     - Layout at ``STEPS`` = 2
+   * - ``rsc_metric_manager``
+     - 7,601
+     - 74,641
+     - not laid out, see below
+   * - ``rsc_rtu_pnr``
+     - 14,714
+     - 38,459
+     - detailed routing did not converge, see below
+   * - ``rsc_htu``
+     - 12,544
+     - 22,393
+     - passes, see Layout results
+   * - ``rsc_map_recursion_pnr``
+     - 7,395
+     - 34,395
+     - stopped in the floorplan step, see below
+   * - ``rsc_output_calc``
+     - 1,935
+     - 5,040
+     - passes, see Layout results
+   * - ``rsc_llr_store_pnr``, S = 8
+     - 2,391
+     - 4,888
+     - passes, see Layout results
+   * - ``rsc_qpp_gen_pnr``, S = 8
+     - 1,582
+     - 6,709
+     - not finished, see Known issues
+   * - ``rsc_iter_ctrl_pnr``, S = 2
+     - 3,554
+     - not measured
+     - not finished, see Known issues
+
+The metric manager at ``STEPS`` = 2 is about ten times its size at one step. It holds the radix-4 loop and, beside it,
+the first step of each clock, and both select source metrics and edge labels over the run-time trellis for all 16
+states. At 74,641 cells it is more than twice what routes in an hour, so its run of
+``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"`` was stopped in the floorplan step. That step's timing
+repair, which resizes cells but adds no buffers, started from a worst setup slack of -3.994 ns on 365 endpoints at the
+slow corner and stood at -3.651 ns when the run was stopped. The worst path starts at the ``nu`` port, whose 4.0 ns
+input delay and unbuffered fanout of 353 take 6.3 ns, and ends at the ``second_edge`` register. OpenROAD's
+``report_checks`` on the same netlist (``1_2_yosys.v``, slow corner, the flow's SDC, no buffering) gives -2.237 ns from
+the ``step_llr`` ports and -0.634 ns between registers, into the loop's ``minimum`` register. A layout top of reduced
+size would need fewer states, which the package fixes at 16, so the unit is listed in the known issues instead.
+
+The reliability update at ``STEPS`` = 2 keeps its settings of one step a clock (25 % utilization, a placement density of
+0.4 and the output packer's layer settings). It met setup after global routing with 0.052 ns at the slow corner, but
+its detailed routing did not converge. Its first three passes ended with 30,545, 17,841 and 16,586 violations, 15,923
+of the last in Metal2 spacing and shorts, and the run was stopped there. A sparser floorplan was not tried on this tree.
+
+The max-log-MAP recursion at ``STEPS`` = 2 has a path without a register from the ``nu`` port through the selects of
+the radix-4 step to the ``read_metric`` port, so the 4.0 ns budgets of the two ports take 8 ns of the clock. In the
+floorplan step that path missed setup by 2.941 ns at the slow corner, and by 2.700 ns after resizing, on 193 endpoints.
+The worst path from a register has 0.961 ns, to the ``read_metric`` port. A layout against these port budgets cannot
+meet setup, so the run was stopped. In the engine ``nu`` comes from a register.
+
+The output calculation's 5,040 cells need 195 % of the core of its 240 um die at ``STEPS`` = 2, so that run gets a
+480 um die (``DIE_SIDE_rsc_output_calc_steps2``). The QPP generator's 6,709 cells at ``STEPS`` = 2, four times its count at one
+step, filled 66 % of the core of a 380 um die in global placement, close to the 77 % at which its detailed routing had
+stalled at one step. That run was stopped, and the unit gets a 480 um die at two steps a clock.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -787,6 +884,48 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_map_buffer_pnr``
+   * - rsc_output_calc, ``STEPS`` = 2
+     - 5,040
+     - 0
+     - 75,720
+     - 0.230
+     - 40 %
+     - 4.028
+     - 0.512
+     - 8.475
+     - 0.163
+     - 6,536 of 6,536
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_output_calc DESIGN_PARAMS="STEPS 2"``
+   * - rsc_htu, ``STEPS`` = 2
+     - 22,393
+     - 0
+     - 307,759
+     - 0.896
+     - 38 %
+     - 0.670
+     - 0.393
+     - 4.735
+     - 0.074
+     - 24,386 of 24,386
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_htu DESIGN_PARAMS="STEPS 2"``
+   * - rsc_llr_store_pnr, S = 8, ``STEPS`` = 2
+     - 4,888
+     - 16
+     - 2,640,050
+     - 3.610
+     - 76 %
+     - 1.950
+     - 0.477
+     - 8.272
+     - 0.048
+     - 10,403 of 10,403
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_llr_store_pnr DESIGN_PARAMS="S 8 STEPS 2"``
 
 The table is from ``python3 scripts/pnr_table.py`` on the finished runs. The metric manager's detailed routing was
 stopped once during its antenna repair and then run again from its global route with the flow's ``do-5_2_route`` and
@@ -816,6 +955,13 @@ interleaver macro. Before this change the encoder's layout missed setup at the s
 The decision memory is laid out from ``rsc_dec_mem`` itself with ``DESIGN_PARAMS="S 8 DEPTH 33"``, which
 ``scripts/pnr_table.py`` leaves out of the command it prints. Its global routing removed the overflow in 9 of its 30
 extra iterations, and its detailed routing went from 15,063 violations after the first pass to none after the eighth.
+
+The rows that name ``STEPS`` = 2 are the layouts at two steps a clock, each from a worktree of its own, and
+``scripts/pnr_table.py`` leaves ``DESIGN_PARAMS`` out of the command it prints for them as well. The hard decision
+traceback passes at the defaults, and its detailed routing went from 36,784 violations after the first pass to none
+after the fifteenth. The output calculation passes on a 480 um die. The LLR store passes with the grid of 16
+dual-port macros, and its detailed routing went from 9,313 violations after the first pass to none after the eighth. The section Two steps a clock gives the units that
+have no such row, and the known issues give the reasons.
 
 Sixteen layouts pass. They are the ingress, the frame synchronizer, the LLR store, the QPP generator, the iteration
 controller, the metric manager, the hard decision traceback, the output calculation, the reliability update, the output

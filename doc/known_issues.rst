@@ -232,7 +232,32 @@ Implementation and sign-off
      - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
        iteration controller's layout top and the max-log-MAP recursion changed their logic even at one step a clock
        (for example the output calculator's held results), and their last passing layouts are from the tree before.
-       ``make synth BUILD=small`` of this tree times them before placement with 5.100 ns of worst slack.
+       ``make synth BUILD=small`` of this tree times them before placement with 5.100 ns of worst slack. The layouts
+       of this tree went to two steps a clock first, and those at one step had not been run.
+   * - The metric manager is not laid out at ``STEPS`` = 2.
+     - The flow's synthesis step of ``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"`` gives 74,641 cells,
+       ten times the unit at one step a clock and more than twice what routes in an hour, and the run was stopped in
+       its floorplan step. There the netlist missed setup at the slow corner by 3.651 ns after resizing, from the
+       ``nu`` port with its 4.0 ns input delay to the ``second_edge`` register. Without buffering, the worst path from
+       the ``step_llr`` ports misses by 2.237 ns and the worst register-to-register path by 0.634 ns (Implementation,
+       section Two steps a clock). The unit has no chain of identical stages that a layout top could shorten, and its
+       16 states are fixed by the package, so a reduced top needs a change of the RTL.
+   * - The reliability update is not laid out at ``STEPS`` = 2.
+     - ``make pnr DESIGN=rsc_rtu_pnr DESIGN_PARAMS="STEPS 2"`` (38,459 cells, with the sparse settings that passed at one
+       step a clock) met setup after global routing with 0.052 ns, but detailed routing did not converge. Its first
+       three passes ended with 30,545, 17,841 and 16,586 violations, nearly all of them Metal2 spacing and shorts, and
+       the run was stopped. A second run with a sparser core was not made on this tree.
+   * - The max-log-MAP recursion is not laid out at ``STEPS`` = 2.
+     - Its layout top (34,395 cells at ``STEPS`` = 2) has a path without a register from the ``nu`` port to the
+       ``read_metric`` port, which missed setup at the slow corner by 2.700 ns in the floorplan step of
+       ``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"``, so that run was stopped. Both ports carry
+       the 4.0 ns budgets of ``syn/rsc.sdc``. The worst path from a register has 0.961 ns. A layout needs a top that
+       registers one end of the path, as the engine does for ``nu``, and none was made on this tree.
+   * - The QPP generator and the iteration controller have no finished layout at ``STEPS`` = 2.
+     - Their runs (``make pnr DESIGN=rsc_qpp_gen_pnr DESIGN_PARAMS="S 8 STEPS 2"`` on a 480 um die and
+       ``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"``) came after the other layouts at two steps a clock
+       and had not finished on this tree. The floorplan of the iteration controller's 16 dual-port extrinsic macros
+       (Implementation, section Macro floorplans) has therefore not been through a finished run.
    * - The mutants can fail CI on a loaded machine by their time limit alone.
      - ``run_mutants.py`` stops a mutant after 30 minutes, its testbench compile included, and runs four at a time at a
        lower priority beside the test compiles. In the run of the tree before its last testbench change (load average

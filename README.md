@@ -85,7 +85,7 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Area, standard cells before buffering and SRAM macros | none set | small build 509,772 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,221 cells (1.38 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 1,739,648 cells (28.16 mm^2) and 66 macros (3.82 mm^2) on an earlier tree | same runs |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large 99.2 % of lines (4,229 of 4,265), 98.4 % of branches (2,344 of 2,383), small 98.9 % of lines (3,996 of 4,039), 97.6 % of branches (2,158 of 2,211), 98 cover points on each build and the 5 two-step points of the max-log-MAP engine on the large build, all hit | `make test BUILD=large COVERAGE=1`, `make test BUILD=small COVERAGE=1`, `make coverage` |
 | CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 56 min 14 s on 8 cores beside synthesis, gate-level runs and two layouts (201 minutes of user CPU time), missed; lint, tests (large 279 passed and 5 known failures, small 175 and 1), elab, formal and mutants passed, and coverage failed only on five unlisted two-step cover points, which were then listed and passed `make coverage` on that run's data | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | every unit of Implementation, section Layout passes. On this tree: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on earlier trees, worst setup slack 0.866 ns (output packer) and worst hold slack 0.010 ns (encoder, fast corner); the units whose RTL took the `STEPS` parameter were not laid out again (see known issues) | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, and `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"`, then `python3 scripts/pnr_table.py` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | at one step a clock every unit of Implementation, section Layout passes. On this tree: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on earlier trees, worst setup slack 0.866 ns (output packer) and worst hold slack 0.010 ns (encoder, fast corner); the units whose RTL took the `STEPS` parameter were not laid out again at `STEPS` = 1. At two steps a clock the hard decision traceback (0.670 ns, 0.074 ns) and the output calculation (4.028, 0.163) pass, while the metric manager (74,641 cells), the reliability update (detailed routing did not converge) and the max-log-MAP recursion (a port-to-port path misses setup) have no layout, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"` and `make pnr DESIGN=<unit> DESIGN_PARAMS="STEPS 2"` (Implementation, section Two steps a clock), then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
