@@ -574,7 +574,7 @@ which are from the tree before the parameter.
      - not finished, see Known issues
    * - ``rsc_iter_ctrl_pnr``, S = 2
      - 3,554
-     - not measured
+     - 5,391
      - not finished, see Known issues
 
 The metric manager at ``STEPS`` = 2 is about ten times its size at one step. It holds the radix-4 loop and, beside it,
