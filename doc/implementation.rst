@@ -1030,6 +1030,20 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_llr_store_pnr DESIGN_PARAMS="S 8 STEPS 2"``
+   * - rsc_qpp_gen_pnr, S = 8, ``STEPS`` = 2
+     - 6,709
+     - 0
+     - 77,631
+     - 0.230
+     - 41 %
+     - 2.700
+     - 0.336
+     - 7.992
+     - 0.084
+     - 7,072 of 7,072
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_qpp_gen_pnr DESIGN_PARAMS="S 8 STEPS 2"``
 
 The table is from ``python3 scripts/pnr_table.py`` on the finished runs. The metric manager's detailed routing was
 stopped once during its antenna repair and then run again from its global route with the flow's ``do-5_2_route`` and

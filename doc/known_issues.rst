@@ -279,11 +279,11 @@ Implementation and sign-off
        ``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"``, so that run was stopped. Both ports carry
        the 4.0 ns budgets of ``syn/rsc.sdc``. The worst path from a register has 0.961 ns. A layout needs a top that
        registers one end of the path, as the engine does for ``nu``, and none was made on this tree.
-   * - The QPP generator and the iteration controller have no finished layout at ``STEPS`` = 2.
-     - Their runs (``make pnr DESIGN=rsc_qpp_gen_pnr DESIGN_PARAMS="S 8 STEPS 2"`` on a 480 um die and
-       ``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"``) came after the other layouts at two steps a clock
-       and had not finished on this tree. The floorplan of the iteration controller's 16 dual-port extrinsic macros
-       (Implementation, section Macro floorplans) has therefore not been through a finished run.
+   * - The iteration controller has no finished layout at ``STEPS`` = 2.
+     - Its run (``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"``) came after the other layouts at two
+       steps a clock and was stopped in global placement to free the machine for CI. The floorplan of its 16
+       dual-port extrinsic macros (Implementation, section Macro floorplans) has therefore not been through a
+       finished run.
    * - The mutants can fail CI on a loaded machine by their time limit alone.
      - ``run_mutants.py`` stops a mutant after 30 minutes, its testbench compile included, and runs four at a time at a
        lower priority beside the test compiles. In the run of the tree before its last testbench change (load average

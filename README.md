@@ -86,7 +86,7 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Area, standard cells before buffering and SRAM macros | none set | small build 509,772 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,221 cells (1.38 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 4,287,414 cells (56.13 mm^2) and 50 macros (5.93 mm^2), one max-log-MAP engine 186,222 cells (2.80 mm^2) beside one SOVA engine of 325,854 cells (3.83 mm^2) | same runs |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build on this tree from 174 of its 288 tests, the others not run: 98.8 % of lines (4,190 of 4,243), 97.5 % of branches (2,305 of 2,365), 134 of its 135 cover points hit (98 of every build and 37 of two steps a clock), the erased segment left to `dp_erased_segment_large`, which was not among the 174. The small build was not measured on this tree. Every test of an earlier tree gave large 99.2 % of lines and 98.4 % of branches, small 98.9 % and 97.6 %, with every cover point of that tree hit | `make test BUILD=large COVERAGE=1` (see known issues), `make coverage COVERAGE_BUILDS=large` |
 | CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 56 min 14 s on 8 cores beside synthesis, gate-level runs and two layouts (201 minutes of user CPU time), missed; lint, tests (large 279 passed and 5 known failures, small 175 and 1), elab, formal and mutants passed, and coverage failed only on five unlisted two-step cover points, which were then listed and passed `make coverage` on that run's data | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | at one step a clock every unit of Implementation, section Layout passes. On this tree: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on earlier trees, worst setup slack 0.866 ns (output packer) and worst hold slack 0.010 ns (encoder, fast corner); the units whose RTL took the `STEPS` parameter were not laid out again at `STEPS` = 1. At two steps a clock the hard decision traceback (0.670 ns, 0.074 ns), the output calculation (4.028, 0.163) and the LLR store with its 16 dual-port macros (1.950, 0.048) pass, the QPP generator and the iteration controller were not finished, while the metric manager (74,641 cells), the reliability update (detailed routing did not converge) and the max-log-MAP recursion (a port-to-port path misses setup) have no layout, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"` and `make pnr DESIGN=<unit> DESIGN_PARAMS="STEPS 2"` (Implementation, section Two steps a clock), then `python3 scripts/pnr_table.py` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | at one step a clock every unit of Implementation, section Layout passes. On this tree: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on earlier trees, worst setup slack 0.866 ns (output packer) and worst hold slack 0.010 ns (encoder, fast corner); the units whose RTL took the `STEPS` parameter were not laid out again at `STEPS` = 1. At two steps a clock the hard decision traceback (0.670 ns, 0.074 ns), the output calculation (4.028, 0.163) the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass, the iteration controller was not finished, while the metric manager (74,641 cells), the reliability update (detailed routing did not converge) and the max-log-MAP recursion (a port-to-port path misses setup) have no layout, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"` and `make pnr DESIGN=<unit> DESIGN_PARAMS="STEPS 2"` (Implementation, section Two steps a clock), then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
