@@ -226,12 +226,15 @@ Implementation and sign-off
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
-   * - CI misses its half hour.
-     - ``bash .ci/run`` of this tree took 56 min 14 s on 8 cores beside synthesis, gate-level runs and two layouts,
-       with 201 minutes of user CPU time. The tests at two steps a clock, the 50 top-level tests of two steps a clock
-       and their Verilator builds added most of the time since the run of 50 min 58 s of the previous tree. Its
-       coverage step failed on five two-step cover points that were not yet listed, and ``make coverage`` passed on
-       the same data once they were. The run was not repeated, and its time on 2 cores was not measured.
+   * - CI misses its half hour, and its last run failed by a compile time-out.
+     - ``bash .ci/run`` took 46 min 36 s on 8 cores beside two layouts, at a load average of up to 41, with
+       146 minutes of user CPU time. The coverage build of the large build's top-level testbench at ``STEPS`` = 2
+       passed the 30-minute compile limit of ``scripts/run_tests.py``, so its 150 top-level tests failed with
+       ``compile timed out`` and ``make coverage`` failed on their missing data. Lint, elab, formal, mutants, the
+       small build's 176 tests (one listed known failure) and the large build's other 140 tests passed. That run was
+       on the tree before the QPP generator's and the other layouts at two steps a clock were documented, whose
+       differences are in ``syn/`` and ``doc/``. A run on an idle machine was started on this tree and had no result
+       when it was written, so CI has not passed on this tree and its time on 2 cores was not measured.
    * - The large build is synthesized and timed in three runs, not as one netlist.
      - The one-step large build of 1.7 million cells took 6.1 GB in OpenROAD, so its four million cells at two steps
        are estimated at about 15 GB, more than a shared machine leaves free. ``make synth BUILD=large`` therefore maps

@@ -85,7 +85,7 @@ Each figure names the command that measured it, and a row measured on an earlier
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.100 ns, no failing path, max-log-MAP recursions 7.729 ns; large build at two steps a clock 2.634 ns, no failing path, on the max-log-MAP recursions, with the SOVA radix-4 add-compare-select at 5.974 ns, the register exchange at 7.082 ns (reliability update) and 8.487 ns (hard decisions) and the rest of the build at 6.236 ns, timed in split runs (Implementation, section Synthesis and timing) | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 509,772 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,221 cells (1.38 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 4,287,414 cells (56.13 mm^2) and 50 macros (5.93 mm^2), one max-log-MAP engine 186,222 cells (2.80 mm^2) beside one SOVA engine of 325,854 cells (3.83 mm^2) | same runs |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build on this tree from 174 of its 288 tests, the others not run: 98.8 % of lines (4,190 of 4,243), 97.5 % of branches (2,305 of 2,365), 134 of its 135 cover points hit (98 of every build and 37 of two steps a clock), the erased segment left to `dp_erased_segment_large`, which was not among the 174. The small build was not measured on this tree. Every test of an earlier tree gave large 99.2 % of lines and 98.4 % of branches, small 98.9 % and 97.6 %, with every cover point of that tree hit | `make test BUILD=large COVERAGE=1` (see known issues), `make coverage COVERAGE_BUILDS=large` |
-| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 56 min 14 s on 8 cores beside synthesis, gate-level runs and two layouts (201 minutes of user CPU time), missed; lint, tests (large 279 passed and 5 known failures, small 175 and 1), elab, formal and mutants passed, and coverage failed only on five unlisted two-step cover points, which were then listed and passed `make coverage` on that run's data | `bash .ci/run`, which runs `make ci` |
+| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 46 min 36 s on 8 cores beside two layouts (load average up to 41, 146 minutes of user CPU time), failed: the coverage build of the large build's top-level testbench passed the 30-minute compile limit, so its 150 tests failed by compile time-out and `make coverage` had no data from them; lint, elab, formal, mutants (38 killed, 1 equivalent, 2 waived), the small build (175 passed, 1 known failure) and the other 140 large-build tests passed. The run was on the tree before the last layout and document changes, and a run of this tree on an idle machine has no result here (see known issues) | `bash .ci/run`, which runs `make ci` |
 | Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | at one step a clock every unit of Implementation, section Layout passes. On this tree: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on earlier trees, worst setup slack 0.866 ns (output packer) and worst hold slack 0.010 ns (encoder, fast corner); the units whose RTL took the `STEPS` parameter were not laid out again at `STEPS` = 1. At two steps a clock the hard decision traceback (0.670 ns, 0.074 ns), the output calculation (4.028, 0.163) the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass, the iteration controller was not finished, while the metric manager (74,641 cells), the reliability update (detailed routing did not converge) and the max-log-MAP recursion (a port-to-port path misses setup) have no layout, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"` and `make pnr DESIGN=<unit> DESIGN_PARAMS="STEPS 2"` (Implementation, section Two steps a clock), then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
