@@ -639,7 +639,7 @@ Value                     Definition
 ========================  ====================================================================================
 ``n``                     number of kept bits over ``K + 4`` steps
 ``w``                     ``N / S`` (a shift, ``S`` is a power of two)
-``s_divides_n``           ``N mod S = 0``
+``s_divides_n``           ``N mod S = 0``, and 0 while ``N`` reads 0
 ``valid``                 every legality rule of the Interface specification holds, apart from ``s_divides_n``
 ``generation``            increments by one, modulo 256, on a commit that changes ``K``, the period or the mask
 ``enc_delta0``            ``(f1 + f2) mod N``, the first difference of ``pi`` at 0

@@ -370,8 +370,10 @@ Layout
 ------
 
 ``make pnr DESIGN=<unit>_pnr`` lays out one unit of the large build with the OpenROAD flow at 64 MHz. It is timed at
-the slow (1.08 V, 125 C) and fast (1.32 V, -55 C) corners against ``syn/rsc.sdc``, which gives every port a maximum
-delay of 4.0 ns and a minimum delay of 0.5 ns. A setting that differs between units is given in ``syn/config.mk`` by a
+the slow corner (1.08 V, 125 C) and the fast corner against ``syn/rsc.sdc``, which gives every port a maximum delay of
+4.0 ns and a minimum delay of 0.5 ns. The fast corner takes the standard cells at 1.32 V and -40 C
+(``sg13g2_stdcell_fast_1p32V_m40C``) and the SRAM macros at 1.32 V and -55 C, because the PDK has no standard-cell
+library at -55 C and no macro views at -40 C. A setting that differs between units is given in ``syn/config.mk`` by a
 variable named after the layout top, such as ``DIE_SIDE_rsc_encoder_pnr``. Where a unit needs another setting at two
 steps a clock, a variable that also ends in the top's ``STEPS`` value, such as ``DIE_SIDE_rsc_llr_store_pnr_steps2``,
 takes precedence in a run at that value. ``PNR_STEP=place`` stops the run after placement.

@@ -205,8 +205,9 @@ Clearing ``CTRL.ENABLE`` stops further descriptor fetches. A job already in flig
 frames.
 
 A source sets its status bit at the end of the cycle of its event, whatever the enable, so you can poll disabled sources.
-``irq`` is registered and is high in the cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. It drops in the cycle
-after the last such bit is cleared.
+``irq`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE``. It is high from the second cycle after the event, the cycle
+after the first one in which a read shows the bit, and it follows an ``IRQ_ENABLE`` or ``IRQ_STATUS`` write at the same
+distance from the write's access cycle.
 
 ===  =================  ==============================================================================
 Bit  Source             Set when
@@ -287,9 +288,9 @@ until you write ``COMMIT``, which copies the shadow into the active copy and der
 algorithm document, section Slot derivations. The CRC column matrix is not derived by a commit. Every job derives its own
 from the ``LEN`` and ``POLY`` it latched, in its job start (see Job start). Reading a field returns the shadow.
 
-======  ================  ======  =====  =======  ===============  =============================================
+======  ================  ======  =====  =======  ===============  ===================================================
 Offset  Register          Access  Reset  Bits     Field            Description
-======  ================  ======  =====  =======  ===============  =============================================
+======  ================  ======  =====  =======  ===============  ===================================================
 0x00    ``SLOT_K``        RW      0      [13:0]   ``K``            information bits, CRC included
 0x04    ``SLOT_PUNCT``    RW      0      [3:0]    ``PERIOD``       puncture period ``P``
 0x04    ``SLOT_PUNCT``    RW      0      [31:16]  ``MASK``         keep mask, bit ``2p`` is ``y0`` of step ``p``
@@ -302,11 +303,11 @@ Offset  Register          Access  Reset  Bits     Field            Description
 0x1C    ``SLOT_COMMIT``   WO      none   [0]      ``GO``           1 starts the commit
 0x20    ``SLOT_STATUS``   RO      0      [0]      ``COMMITTED``    the slot has been committed since reset
 0x20    ``SLOT_STATUS``   RO      0      [1]      ``VALID``        the active copy is legal
-0x20    ``SLOT_STATUS``   RO      0      [2]      ``S_DIVIDES_N``  ``N`` is a multiple of ``S``
+0x20    ``SLOT_STATUS``   RO      0      [2]      ``S_DIVIDES_N``  ``N`` is a multiple of ``S``, 0 while ``N`` reads 0
 0x20    ``SLOT_STATUS``   RO      0      [3]      ``BUSY``         a commit is waiting or running
 0x20    ``SLOT_STATUS``   RO      0      [15:8]   ``GENERATION``   frame generation, modulo 256
 0x20    ``SLOT_STATUS``   RO      0      [30:16]  ``N``            kept bits over ``K + 4`` steps
-======  ================  ======  =====  =======  ===============  =============================================
+======  ================  ======  =====  =======  ===============  ===================================================
 
 One commit engine serves the four slots. A commit takes at most 1,500 cycles, and commits waiting at the same time run
 lowest slot first. ``BUSY`` is set from the ``COMMIT`` write until that slot's commit ends. A commit ends on a clock
@@ -390,17 +391,24 @@ Address  Register                Counts
 0x410    ``STAT_BUS_ERR``        completions with status BUS_ERR
 0x414    ``STAT_ABORTED``        completions with status ABORTED
 0x418    ``STAT_DESC_ERR``       completions with status DESC_ERR
-0x420    ``STAT_FRAMES``         frames captured
-0x424    ``STAT_FLYWHEEL``       frames captured in flywheel
+0x420    ``STAT_FRAMES``         frames, each counted when its record is queued
+0x424    ``STAT_FLYWHEEL``       frames captured in flywheel, counted at the marker decision
+                                 that captures them
 0x428    ``STAT_SLIPS``          realignments to a marker at a non-zero offset
 0x42C    ``STAT_LOSSES``         losses of lock
-0x430    ``STAT_INVERSIONS``     frames captured with inverted polarity
-0x434    ``STAT_OVERFLOWS``      times the receive path started to hold its inputs back
+0x430    ``STAT_INVERSIONS``     frames captured with inverted polarity, counted at the marker
+                                 decision that captures them
+0x434    ``STAT_OVERFLOWS``      starts of a stop of the receive path while ``CTRL.RX_ENABLE``
+                                 is 1 (both frame buffers taken with no frame open, the padding
+                                 of a short frame, a loss record), whether or not a symbol waits
 0x438    ``STAT_ITERATIONS``     sum of ``iters_used`` over all completions
-0x43C    ``STAT_DESKEWS``        changes of a channel's delay or polarity
+0x43C    ``STAT_DESKEWS``        aligner actions that changed a channel's delay or polarity, one
+                                 per action
 =======  ======================  ==============================================================
 
-The completion counters and ``STAT_ITERATIONS`` count completions whose write received OKAY.
+The completion counters and ``STAT_ITERATIONS`` count completions whose write received OKAY. Each of them includes a
+completion in a read whose setup cycle is the third cycle after its write response handshake, or later. Address 0x41C
+is not a register, and an access to it completes with ``apb_pslverr`` high.
 
 Error log
 ~~~~~~~~~
@@ -437,10 +445,10 @@ Source  Name           ``CODE``                                                 
 ======  =============  ============================================================  ==============================
 
 When several descriptor checks fail, the entry names the lowest code. Code 8 is checked last, when the frame record of a
-DECODE job that passed checks 1 to 7 arrives, so a job that fails one of checks 1 to 7 leaves the frame for the next
-DECODE job. A DECODE job that names a slot other than ``RX_SLOT`` either fails one of checks 1 to 7 or completes with code
-8 and releases the frame. A job that completes with DESC_ERR reports ``iters_used``, ``corrected_bits`` and every sync
-field as 0, whichever check failed.
+DECODE job that passed checks 1 to 7 arrives, so a job that fails one of checks 1 to 7 leaves the frame or loss record
+for the next DECODE job. A DECODE job that names a slot other than ``RX_SLOT`` either fails one of checks 1 to 7 or
+completes with code 8 and releases the frame. A job that completes with DESC_ERR reports ``iters_used``,
+``corrected_bits`` and every sync field as 0, whichever check failed.
 
 A ``PARITY`` entry names word ``a`` of bank ``b`` in buffer ``x`` of the memory in ``CODE``. ``W`` is ``N / S``, and
 ``v`` and ``f(s)`` are the punctured sequence and the first kept index of step ``s`` (Decoding algorithm document,
@@ -498,9 +506,11 @@ Word    Bits     Field           Description
 Both addresses must be multiples of 8, else the job completes with DESC_ERR. Information bit ``i`` is bit ``i mod 64``
 of 64-bit word ``i div 64``. A DECODE job writes the ``K - L`` data bits, without the CRC, as ``ceil((K - L) / 64)``
 words with the unused high bits of the last word 0. The words are written after every iteration, each pass over the
-decisions overwriting the last, so the buffer holds the final decisions only once the completion has been written. An
-ENCODE job reads the same layout from ``in_addr``, appends the
-CRC and streams the frame to the modulator (``max_iter`` and ``stop`` are not checked for ENCODE).
+decisions overwriting the last, so the buffer holds the final decisions only once the completion has been written.
+Beats of a job's data writes that are sent after the job stops (ABORTED, PARITY or BUS_ERR) carry write strobes of 0,
+and after such a completion the buffer's contents are free. An ENCODE job reads the same layout from ``in_addr``,
+ignores the unused high bits of the last word, appends the CRC and streams the frame to the modulator (``max_iter`` and
+``stop`` are not checked for ENCODE).
 
 A completion is 16 bytes, two little-endian 64-bit words.
 
@@ -620,12 +630,12 @@ an AXI error response or a parity error the completion is written, and the block
 within 256 cycles, provided memory answers within 40 cycles and the modulator accepts.
 
 An abort or a parity error during an ENCODE job ends a stream frame that has started with an end beat, which has
-``m_mod_tlast`` and ``m_mod_tuser`` set and ``m_mod_tdata`` 0 and carries no code bit. A beat already presented is
-completed first. If the error comes before the first beat, no beat is sent. The encoder reads all of its data before
-the first beat, so a bus error never ends a frame that has started. When the abort takes effect once the frame's
-last beat has been presented, the frame ends with that beat as usual, without an end beat and with ``m_mod_tuser`` 0,
-and the job still completes with ABORTED. The encoder sends the receive path's marker (``MARKER_LO`` and ``MARKER_HI``),
-latched at the start of the job.
+``m_mod_tlast`` and ``m_mod_tuser`` set and ``m_mod_tdata`` 0 and carries no code bit. An abort takes effect on the
+stream in the second cycle after its access cycle. A beat already presented is completed first. If the error comes
+before the first beat, no beat is sent. The encoder reads all of its data before the first beat, so a bus error never
+ends a frame that has started. When the abort takes effect once the frame's last beat has been presented, the frame
+ends with that beat as usual, without an end beat and with ``m_mod_tuser`` 0, and the job still completes with
+ABORTED. The encoder sends the receive path's marker (``MARKER_LO`` and ``MARKER_HI``), latched at the start of the job.
 
 Legal block sizes
 -----------------
@@ -743,9 +753,10 @@ completion ring full                     no descriptor is fetched until ``CQ_HEA
                                          cycles after the access cycle can still be issued, and its job runs.
                                          No fetch starts later
 ``HALT_CLEAR`` while not halted          no effect
-``HALT_CLEAR`` as the rings halt         the write releases a halt that is in place in its access cycle. A halt
-                                         that begins at the end of the access cycle stays until the next
-                                         ``HALT_CLEAR``
+``HALT_CLEAR`` as the rings halt         the halt begins at the end of the cycle after the handshake of the
+                                         failing write response. The write releases a halt that is in place in
+                                         its access cycle. A halt that begins at the end of the access cycle
+                                         stays until the next ``HALT_CLEAR``
 counter read as it increments            the read returns the value before the increment, and the next read
                                          includes it
 counter write as it increments           the counter is cleared and the event is counted. ``STAT_ITERATIONS``

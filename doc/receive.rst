@@ -71,9 +71,10 @@ the aligner acts once per frame after the later of the two windows:
   corrected. When both are inverted the channels are left alone, and the combined stream is inverted instead.
 
 The new delay takes effect before the first symbol of the marker leaves the deskew line, so the marker and the frame
-behind it are combined from aligned channels. A polarity correction takes effect exactly at the first symbol of the
-marker, so the end of the previous frame keeps the polarity it was sent with. The frame in which a channel slipped is
-combined from misaligned symbols after the slip point and is normally lost to the decoder.
+behind it are combined from aligned channels. Which symbols of the frame before that marker use the new delay is free.
+A polarity correction takes effect exactly at the first symbol of the marker, so the end of the previous frame keeps
+the polarity it was sent with. The frame in which a channel slipped is combined from misaligned symbols after the slip
+point and is normally lost to the decoder.
 
 After reset both channels start at the same delay with no correction, so the demodulators must deliver aligned symbols
 until the synchronizer locks.
@@ -124,9 +125,10 @@ Outcome                  Action
 search, hit              Capture the frame behind the strongest hit and go to verify.
 verify to flywheel, hit  Close the current frame at the marker found, capture the frame behind it, go to lock.
 verify, no hit           Close the current frame, capture nothing and go back to search.
-lock, no hit             Close the current frame, capture the next one at the expected position with the
-                         flywheel flag set and go to flywheel.
-flywheel, no hit         As lock, until the number of consecutive misses reaches ``flywheel_max``. That miss
+lock, no hit             Close the current frame and, unless that miss reaches ``flywheel_max``, capture the
+                         next one at the expected position with the flywheel flag set and go to flywheel.
+flywheel, no hit         As lock, until the number of consecutive misses, the miss in lock included,
+                         reaches ``flywheel_max``. That miss
                          closes the current frame, queues a loss record and returns to search.
 =======================  ==================================================================================
 
@@ -250,8 +252,10 @@ Output             Meaning
 ``ev_slip``        the synchronizer realigned to a marker at a non-zero offset
 ``ev_loss``        loss was declared
 ``ev_inverted``    a frame was captured inverted
-``ev_deskew``      a channel delay or polarity correction changed
-``ev_overflow``    the store or the frame writer started to hold the input back
+``ev_deskew``      an aligner action changed a channel's delay or polarity
+``ev_overflow``    a stop of the receive path started while ``rx_enable`` is 1 (both frame buffers taken
+                   with no frame open, the padding of a short frame, a loss record), whether or not a
+                   symbol waits
 =================  =================================================================================
 
 Limits
