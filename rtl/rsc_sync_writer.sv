@@ -28,7 +28,12 @@ module rsc_sync_writer
   wr_state_e state;
   logic pending;
   sync_event_t held;
+  logic pending_next;
+  sync_event_t held_next;
+  sync_event_t boundary;
   logic reached;
+  logic apply;
+  sync_event_t applied;
   logic [N_W-1:0] count;
   logic [MARK_W-1:0] mark_left;
 
@@ -45,6 +50,18 @@ module rsc_sync_writer
   assign reached = step && pending && (held.lead == '0);
   assign busy = (state == WR_PAD) || (state == WR_LOSS);
 
+  // Apply an event when the record of the frame it closes is pushed. A frame closed early keeps
+  // its own attributes through the padding, so the reached event waits in boundary until then.
+  assign applied = (state == WR_PAD) ? boundary : held;
+  assign apply = (reached && (state != WR_DATA)) || ((state == WR_PAD) && (count == capture_n));
+
+  // Choose the state behind an applied event
+  function automatic wr_state_e after_event(logic loss, logic capture);
+    if (loss) return WR_LOSS;
+    if (capture) return WR_MARK;
+    return WR_IDLE;
+  endfunction
+
   // Build the records of the closing frame and of a loss
   always_comb begin
     close_rec = '0;
@@ -52,20 +69,53 @@ module rsc_sync_writer
     close_rec.generation = capture_generation;
     close_rec.inverted = capture_inverted;
     close_rec.flywheel = capture_flywheel;
-    close_rec.slip = held.slip;
+    close_rec.slip = applied.slip;
 
     loss_rec = '0;
     loss_rec.loss = 1'b1;
-    loss_rec.slot = held.slot;
-    loss_rec.generation = held.generation;
+    loss_rec.slot = boundary.slot;
+    loss_rec.generation = boundary.generation;
+  end
+
+  // Queue two events, each counting down to the first symbol of its marker. A loss and the
+  // capture of a search window that ends before the loss is reached are both pending at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      held <= '0;
+      pending_next <= 1'b0;
+      held_next <= '0;
+    end else if (reached) begin
+      pending <= pending_next || event_valid;
+      held <= event_in;
+      if (pending_next) begin
+        held <= held_next;
+        held.lead <= held_next.lead - SYNC_LEAD_W'(1);
+      end
+      pending_next <= pending_next && event_valid;
+      held_next <= event_in;
+    end else begin
+      if (step && pending) begin
+        held.lead <= held.lead - SYNC_LEAD_W'(1);
+      end
+      if (step && pending_next) begin
+        held_next.lead <= held_next.lead - SYNC_LEAD_W'(1);
+      end
+      if (event_valid && pending) begin
+        pending_next <= 1'b1;
+        held_next <= event_in;
+      end else if (event_valid) begin
+        pending <= 1'b1;
+        held <= event_in;
+      end
+    end
   end
 
   // Walk each frame through its marker, data and padding
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= WR_IDLE;
-      pending <= 1'b0;
-      held <= '0;
+      boundary <= '0;
       count <= '0;
       mark_left <= '0;
       capture_inverted <= 1'b0;
@@ -87,24 +137,14 @@ module rsc_sync_writer
       frame.rec_push <= 1'b0;
       ev_frame <= 1'b0;
 
-      // Count the event down to the first symbol of its marker
-      if (event_valid) begin
-        pending <= 1'b1;
-        held <= event_in;
-      end else if (reached) begin
-        pending <= 1'b0;
-      end else if (step && pending) begin
-        held.lead <= held.lead - SYNC_LEAD_W'(1);
+      if (reached) begin
+        boundary <= held;
       end
 
       unique case (state)
         WR_IDLE: begin
           if (reached) begin
-            if (held.loss) begin
-              state <= WR_LOSS;
-            end else if (held.capture) begin
-              state <= WR_MARK;
-            end
+            state <= after_event(applied.loss, applied.capture);
           end
         end
 
@@ -143,7 +183,7 @@ module rsc_sync_writer
             frame.rec_push <= 1'b1;
             frame.rec <= close_rec;
             ev_frame <= 1'b1;
-            state <= held.loss ? WR_LOSS : (held.capture ? WR_MARK : WR_IDLE);
+            state <= after_event(applied.loss, applied.capture);
           end
         end
 
@@ -156,7 +196,7 @@ module rsc_sync_writer
             frame.rec_push <= 1'b1;
             frame.rec <= close_rec;
             ev_frame <= 1'b1;
-            state <= held.loss ? WR_LOSS : (held.capture ? WR_MARK : WR_IDLE);
+            state <= after_event(applied.loss, applied.capture);
           end
         end
 
@@ -169,15 +209,16 @@ module rsc_sync_writer
         default: state <= WR_IDLE;
       endcase
 
-      // Take the next frame's attributes once its marker is reached
-      if (reached && held.capture) begin
+      // Take the next frame's attributes once the closing frame's record is out
+      if (apply && applied.capture) begin
         mark_left <= MARK_W'(MARKER_LEN - 1);
-        capture_inverted <= held.inverted;
-        capture_flywheel <= held.flywheel;
-        capture_slot <= held.slot;
-        capture_generation <= held.generation;
-        capture_n <= held.n;
-        capture_w <= held.w;
+        count <= '0;
+        capture_inverted <= applied.inverted;
+        capture_flywheel <= applied.flywheel;
+        capture_slot <= applied.slot;
+        capture_generation <= applied.generation;
+        capture_n <= applied.n;
+        capture_w <= applied.w;
       end
     end
   end

@@ -8,3 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/rsc_llr_rd_if.sv" -match "*'rd_offset'*"
 
 // The engines never see an invalid trellis, because the job engine refuses the job first
 lint_off -rule UNUSEDSIGNAL -file "*/rsc_siso_if.sv" -match "*'trellis'*"
+
+// An event is applied only once its lead has run out, so the writer never reads the applied lead
+lint_off -rule UNUSEDSIGNAL -file "*/rsc_sync_writer.sv" -match "*'applied'*"

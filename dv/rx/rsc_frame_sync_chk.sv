@@ -9,6 +9,9 @@ module rsc_frame_sync_chk
     input logic                                  busy,
     input logic                                  event_valid,
     input logic                                  pending,
+    input logic                                  pending_next,
+    input logic [ SYNC_LEAD_W-1:0]               lead,
+    input logic [ SYNC_LEAD_W-1:0]               lead_next,
     input logic                                  reached,
     input logic                                  writer_idle,
     input logic                                  writer_open,
@@ -18,9 +21,13 @@ module rsc_frame_sync_chk
     input logic                                  ready
 );
 
-  // The boundary event queue holds one event and never overflows
+  // The boundary event queue holds two events and never overflows
   a_event_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> !pending);
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid && pending && pending_next |-> reached);
+
+  // Events reach the writer in the order they were decided
+  a_event_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_next |-> pending && (lead_next > lead));
 
   // An event is reached only between frames or while one is written
   a_event_state :
@@ -44,17 +51,20 @@ module rsc_frame_sync_chk
 endmodule
 
 bind rsc_frame_sync rsc_frame_sync_chk u_frame_sync_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .step       (step),
-    .busy       (busy),
-    .event_valid(event_valid),
-    .pending    (u_writer.pending),
-    .reached    (u_writer.reached),
-    .writer_idle(u_writer.state == u_writer.WR_IDLE),
-    .writer_open((u_writer.state == u_writer.WR_DATA) || (u_writer.state == u_writer.WR_FULL)),
-    .count      (u_writer.count),
-    .capture_n  (u_writer.capture_n),
-    .delay      (delay),
-    .ready      (frame.ready)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .step        (step),
+    .busy        (busy),
+    .event_valid (event_valid),
+    .pending     (u_writer.pending),
+    .pending_next(u_writer.pending_next),
+    .lead        (u_writer.held.lead),
+    .lead_next   (u_writer.held_next.lead),
+    .reached     (u_writer.reached),
+    .writer_idle (u_writer.state == u_writer.WR_IDLE),
+    .writer_open ((u_writer.state == u_writer.WR_DATA) || (u_writer.state == u_writer.WR_FULL)),
+    .count       (u_writer.count),
+    .capture_n   (u_writer.capture_n),
+    .delay       (delay),
+    .ready       (frame.ready)
 );
