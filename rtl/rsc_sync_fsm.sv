@@ -108,14 +108,9 @@ module rsc_sync_fsm
     end
   end
 
-  // Offset of the sample after a window end, against the next expected marker
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reload <= '0;
-    end else begin
-      reload <= sync_offset_t'(SYNC_WINDOW + 1) - sync_offset_t'(MARKER_LEN) - sync_offset_t'(rx_n);
-    end
-  end
+  // Offset of the sample after a window end, against the next expected marker. It takes rx_n of
+  // the same clock as the event, so a slot commit in the window end's clock moves both.
+  assign reload = sync_offset_t'(SYNC_WINDOW + 1) - sync_offset_t'(MARKER_LEN) - sync_offset_t'(rx_n);
 
   // Advance one sample per step
   always_ff @(posedge clk) begin
