@@ -128,12 +128,14 @@ verify, no hit           Close the current frame, capture nothing and go back to
 lock, no hit             Close the current frame and, unless that miss reaches ``flywheel_max``, capture the
                          next one at the expected position with the flywheel flag set and go to flywheel.
 flywheel, no hit         As lock, until the number of consecutive misses, the miss in lock included,
-                         reaches ``flywheel_max``. That miss
-                         closes the current frame, queues a loss record and returns to search.
+                         reaches ``flywheel_max``. That miss closes the current frame, queues a loss
+                         record and returns to search.
 =======================  ==================================================================================
 
-``flywheel_max`` of 0 acts as 1. Search restarts immediately after a loss, so the first good marker after it is
-acquired and the frame behind it is captured. A loss record reaches the decoder after the frame that precedes it.
+``flywheel_max`` of 0 acts as 1. Search restarts immediately after a loss, so the first good marker after it is acquired
+and the frame behind it is captured. A loss record reaches the decoder after the frame that precedes it. A search window
+that ends before the writer has reached the loss queues its capture behind the loss, so the loss record is always
+written.
 
 Realignment
 ~~~~~~~~~~~
@@ -142,7 +144,8 @@ A hit at an offset ``d`` other than 0 from the expected position means that the 
 The current frame is closed at the marker found. If the marker came early (``d`` negative), only ``N + d`` symbols of
 the frame have arrived, and the writer fills the remaining ``-d`` positions with erasures (LLR 0). If it came late, the
 frame holds its first ``N`` symbols and the ``d`` symbols before the marker are dropped. The frame behind the marker is
-captured from the marker's true position, so it is never lost. The closed frame carries ``d`` in its record.
+captured from the marker's true position, so it is never lost. The closed frame carries ``d`` in its record. It is
+padded to its own ``N`` and keeps its own record fields, whatever the frame behind the marker uses.
 
 Because the decision is made 8 positions after the expected marker end and the writer runs 96 positions behind the
 correlator, the decision is always known before the writer reaches the marker. The writer pads with the input stopped,
