@@ -294,8 +294,8 @@ rows of these buffers give one of the two.
 
 At two steps a clock the SOVA engine grows from 129,052 to 325,854 cells, most of it in the reliability update
 (253,335 cells), whose exchange applies two updates a clock. The max-log-MAP engine grows from 71,221 to 186,222 cells,
-most of it in its three recursions. The large build at one step a clock, on an earlier tree with both engines, had
-1,739,648 cells (28.16 mm^2) and 66 macros (3.82 mm^2). At two steps its frame and extrinsic banks are 32 dual-port
+most of it in its three recursions. The large build at one step a clock, with both engines, had 1,739,648 cells
+(28.16 mm^2) and 66 macros (3.82 mm^2) on commit 1566027. At two steps its frame and extrinsic banks are 32 dual-port
 macros in place of 48 single-port ones, beside the 16 macros of the decision memory and the 2 of the encoder.
 
 ``rsc_ram`` maps an array of more than 4,096 stored bits (data and parity) to SRAM macros and a smaller one to flops,
@@ -303,7 +303,7 @@ unless its instance sets ``MAPPING`` to ``"macro"``, which asks for macros at an
 macro type and arrangement of least area from its table of macro areas. Words past the last full row of macros can go to
 flops, and in an array mapped on request so can the bits past the last full column of macros. The large build's decision
 memory is mapped on request, so each of its 16 banks of 33 words is one 64x64 macro with the data bits and a column of
-33 parity flops. Its 16 macros take 0.81 mm^2 in ``make synth BUILD=large``, where the flops of the earlier tree took
+33 parity flops. Its 16 macros take 0.81 mm^2 in ``make synth BUILD=large``, where the flops of commit 4a0fef0 took
 140,963 cells (3.13 mm^2).
 
 At two steps a clock every bank of the frame buffers and of the two extrinsic arrays has two ports, port A for the
@@ -423,26 +423,29 @@ max-log-MAP engine (see Max-log-MAP engine below). At the end of each run
 
 The flow places the pins two tracks apart, on Metal2 along the top and bottom edges and on Metal3 along the left and
 right, which gives about 4.4 pins per micron of die side. A unit with many port bits therefore gets a die sized by its
-pins. The output packer's 2,673 port bits would fit a 600 um die, but its die is 800 um, to keep its 14,638 cells near
-35 % utilization. At 77 % in a 200 um die the QPP generator's detailed routing stalled, so its die is 280 um. The core
+pins. The output packer's 2,673 port bits would fit a 600 um die, but its die is 800 um, to keep its 14,638 cells (commit c81bf11) near
+35 % utilization. At 77 % in a 200 um die the QPP generator's detailed routing stalled on commit c81bf11, so its die is
+280 um. The core
 is 20 um inside the die, because the power ring ends 16.5 um outside the core and its Metal3 vias must stay clear of
 the edge pins.
 
 Detailed routing starts from many Metal2 shorts where cells are packed, while Metal4 and Metal5 carry less than a tenth
 of the wire. The output packer's first detailed routing pass ended with 22,882 violations at a placement density of
-0.6. At 0.4, and with 30 % of Metal2 and 20 % of Metal3 left free in global routing, the same pass ended with 14,159.
+0.6. At 0.4, and with 30 % of Metal2 and 20 % of Metal3 left free in global routing, the same pass ended with 14,159
+(both on commit 4096e81).
 
 After clock tree synthesis a flop or macro input that takes its data straight from an input port misses hold, because
 the clock latency and the 0.25 ns uncertainty exceed the 0.5 ns minimum input delay. It misses by up to 0.06 ns in the
-AXI manager, 0.24 ns in the output packer and 1.67 ns at the SRAM macro inputs of the iteration controller, and each
+AXI manager and 0.24 ns in the output packer (commit c81bf11), and 1.67 ns at the SRAM macro inputs of the iteration
+controller (commit 4096e81), and each
 such input needs one or more delay buffers. At a 0.2 ns margin and the default buffer limit, hold repair stopped with
-RSZ-0060 in the AXI manager, the hard decision traceback and the iteration controller, so such units are repaired to a
+RSZ-0060 in the AXI manager, the hard decision traceback and the iteration controller (commits c81bf11 and 4096e81), so such units are repaired to a
 0.1 ns margin, and most of them get a buffer limit of 100 %, which ``syn/repair_limits.tcl`` passes to the resizer.
 The large build's decision memory stopped in the same way in its first run, after 2,602 hold buffers at the 0.2 ns
-margin, and gets the same settings.
-The encoder is repaired to 0.3 ns, because in its first finished run the routed wires took more than a 0.1 ns margin at
-an SRAM macro address pin. The routed wires of its passing run took 0.29 ns of that margin at a macro data pin, so the
-margin stays. It costs setup time, because the ``job_crc_cols`` ports feed the CRC column sum directly: the hold
+margin (commit c7a9d16), and gets the same settings.
+The encoder is repaired to 0.3 ns, because in its first finished run (commit df8ddae) the routed wires took more than a
+0.1 ns margin at an SRAM macro address pin. The routed wires of its passing run (commit f426f43) took 0.29 ns of that
+margin at a macro data pin, so the margin stays. It costs setup time, because the ``job_crc_cols`` ports feed the CRC column sum directly: the hold
 repair puts delay cells on that sum, six of them (3.9 ns) on the worst path after clock tree synthesis. The results
 table at the end of this section checks the hold slack of the routed layout at both corners.
 
@@ -477,15 +480,16 @@ that is a placement blockage. The 64x64 macro is 784 um wide and 64 um high, wit
 and it blocks Metal2 and Metal3 and 94 % of Metal4 over its full height. Every vertical wire between the channels, such
 as the read select over the 16 banks, therefore runs in the 236 um spine between the columns or in the 75 um and 80 um
 margins beside them, which sets the die at 2,000 um. On an 1,800 um die with a 47 um spine, global routing ended with
-two Metal3 overflows where the pin rows meet the column edges. With each macro facing a channel of its own and an
-85 um spine, it still had 672 overflowed edges after 10 of its 30 extra iterations, most of them wires that crossed a
-macro row.
+two Metal3 overflows where the pin rows meet the column edges (commit 7c4aa78). With each macro facing a channel of its
+own and an 85 um spine, it still had 672 overflowed edges after 10 of its 30 extra iterations, most of them wires that
+crossed a macro row (commit f426f43).
 
-The macro placer (``rtl_macro_placer``) needed a 1,700 um die for the LLR store, spread each bank over the die and
+On commit 0641c46 the macro placer (``rtl_macro_placer``) needed a 1,700 um die for the LLR store, spread each bank over the die and
 turned some macro pins toward the core edge. A macro edge is kept clear of the TopMetal1 straps, because a strap within
 the halo of the macro power grid loses its vias to the Metal1 rails (PDN-0110). The dies of the LLR store and the
 iteration controller are set by their macros, so their cells fill only a small part of the core between them. At
-800 um the encoder's cells filled 57 % of the core left by its macros after global placement, so its die is 940 um.
+800 um the encoder's cells filled 57 % of the core left by its macros after global placement on the same commit, so its
+die is 940 um.
 
 The floorplans below are from runs stopped after placement, apart from those of the iteration controller and the
 decision memory, which are read from the placement of their full runs. Cells are counted after synthesis, and the cell
@@ -493,7 +497,7 @@ area after global placement includes the tie cells and buffers that the flow add
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 14 9 10 12 12 19
+   :widths: 15 7 13 8 9 11 11 17 9
 
    * - Unit
      - Die (um)
@@ -503,6 +507,7 @@ area after global placement includes the tie cells and buffers that the flow add
      - Cell area after global placement (um^2)
      - Utilization of the core left by the macros
      - Measured by
+     - Measured on
    * - rsc_llr_store_pnr
      - 1,560
      - 32 of 1024x8
@@ -511,6 +516,7 @@ area after global placement includes the tie cells and buffers that the flow add
      - 60,483
      - 8.4 %
      - ``make pnr DESIGN=rsc_llr_store_pnr PNR_STEP=place``
+     - 0641c46
    * - rsc_encoder_pnr
      - 940
      - 2 of 1024x16
@@ -519,6 +525,7 @@ area after global placement includes the tie cells and buffers that the flow add
      - 236,166
      - 36.5 %
      - ``make pnr DESIGN=rsc_encoder_pnr PNR_STEP=place``
+     - 0641c46
    * - rsc_iter_ctrl_pnr
      - 1,700
      - 4 of 4096x16, 8 of 256x48
@@ -527,6 +534,7 @@ area after global placement includes the tie cells and buffers that the flow add
      - 86,692
      - 7.5 %
      - ``make pnr DESIGN=rsc_iter_ctrl_pnr``
+     - 9c8ec76
    * - rsc_dec_mem
      - 2,000
      - 16 of 64x64
@@ -535,20 +543,21 @@ area after global placement includes the tie cells and buffers that the flow add
      - 157,814
      - 5.2 %
      - ``make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"``
+     - f426f43
 
 Layout tops of reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Three units have a layout top of reduced size:
 
-- The reliability update is 106,943 cells in the large build, so ``rsc_rtu_pnr`` keeps 4 of the 32 stages of each
+- The reliability update is 106,943 cells in the large build at one step a clock (commit df8ddae), so ``rsc_rtu_pnr`` keeps 4 of the 32 stages of each
   reliability row (the unit's ``DEPTH`` parameter, which the engine leaves at the traceback depth ``TB_DEPTH``), about
   an eighth of its cells. Each of the 2 x 16 rows is a chain of identical stages. A stage adds the exchange delta to
   the previous stage of the survivor and competitor rows, compares, keeps the smaller value in a 6-bit register and
   feeds only the next stage, so the reduced layout holds the same register-to-register path. What does not scale down
   is the fan-out of ``xchg_delta`` and ``xchg_win``, each bit of which drives every stage of its state (8 here against
   64 in the engine).
-- The iteration controller was 249,357 cells at S = 8 when the large build's decision memory was flops, so its layout
+- The iteration controller was 249,357 cells at S = 8 (commit 50b1795) when the large build's decision memory was flops, so its layout
   top sets the small build's S = 2. There each decision memory bank holds 129 words in two 256x48 macros and each
   extrinsic array bank is one 4096x16 macro. The controller logic is the same apart from its lane flags. The large
   build's decision memory of 16 macros and its read select over 16 banks is laid out on its own
@@ -561,8 +570,8 @@ Three units have a layout top of reduced size:
   PSLVERR, an ``RX_SLOT`` write that names one of them is refused with PSLVERR, and the job engine's selection reports
   them as not committed. The slots hold the CRC length and polynomial but no CRC matrix, which the job engine derives
   for each job, so the configuration port carries one slot and the layout top has 1,378 port bits. The synthesis step
-  of ``make pnr DESIGN=rsc_regfile_pnr`` gives 33,391 cells with one slot on this tree, under the 40,000-cell limit.
-  An earlier tree gave 32,906 cells (8,704 of them buffers from the flow's ABC script) with one slot and 44,955
+  of ``make pnr DESIGN=rsc_regfile_pnr`` gives 33,391 cells with one slot on commit c074434, under the 40,000-cell limit.
+  Commit 46c3e46 gave 32,906 cells (8,704 of them buffers from the flow's ABC script) with one slot and 44,955
   (12,418 buffers) with all four (``DESIGN_PARAMS="SLOTS 4"``), above it, because each slot adds about 4,000 cells of
   registers, selection and buffers.
 
@@ -574,9 +583,10 @@ section Two steps a clock below gives their layouts at ``STEPS`` = 2.
 The job engine's layout top has 5,575 port bits, which are the selected slot's configuration, the two job ports and one
 port for the CRC column matrix that the decoder and the encoder share. Two tracks apart they would need a 1,270 um die,
 so they are placed one track apart on Metal2 and Metal3, which needs about 640 um. The die is a 900 um square, set by
-the cells, which fill about 36 % of its core after synthesis. At a placement density of 0.6 its first detailed routing
+the cells, which fill about 36 % of its core after synthesis (commit 47a6879). At a placement density of 0.6 its first detailed routing
 pass ended with 39,242 violations, most of them Metal2 shorts and spacing, and that run was stopped in its second pass.
-With the output packer's density of 0.4 and layer settings the first pass ended with 15,390 and the run passes.
+With the output packer's density of 0.4 and layer settings the first pass ended with 15,390 and the run passes (both
+on commit 46c3e46).
 
 Max-log-MAP engine
 ~~~~~~~~~~~~~~~~~~
@@ -588,42 +598,46 @@ module's ports out and sets the engine's parameters. The cell counts below are f
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 32 22 20
+   :widths: 24 30 20 14 12
 
    * - Layout top
      - Module and parameters
      - Instances in the engine
      - Cells after synthesis
+     - Measured on
    * - ``rsc_map_recursion_pnr``
      - ``rsc_map_recursion``, ``BACKWARD`` = 1
      - 2 (acquisition, backward)
      - 6,885
+     - 6d30a50
    * - ``rsc_map_llr_pnr``
      - ``rsc_map_llr``
      - 1
      - 22,084
+     - 214b08a
    * - ``rsc_map_buffer_pnr``
      - ``rsc_map_buffer``, ``WIDTH`` = 131 (``map_alpha_t``), ``DEPTH`` = 32
      - 1 (alpha buffer)
      - 12,226
+     - 6d30a50
 
-The forward pass runs the same recursion with ``BACKWARD`` = 0 (6,117 cells with ``DESIGN_PARAMS="BACKWARD 0"``). The
+The forward pass runs the same recursion with ``BACKWARD`` = 0 (6,117 cells with ``DESIGN_PARAMS="BACKWARD 0"`` on commit 6d30a50). The
 two forms have the same add-compare-select loop and differ in the selects over the trellis memory. The backward
 form reads the successors of a state and looks up its edge labels by the memory, which takes the larger selects, and
-in the last ``make synth BUILD=small`` it had 6.846 ns of setup slack before placement against 6.943 ns for the
-forward form. Only the backward form is laid out.
+in ``make synth BUILD=small`` on commit 214b08a it had 6.846 ns of setup slack before placement against 6.943 ns for
+the forward form. Only the backward form is laid out.
 
 ``rsc_map_buffer`` is a flop array with one write and one read address, and the engine uses it for every store of
 steps. At ``STEPS`` = 1 the four window banks are instances of 40 bits (``map_step_t``, 4,597 cells with
 ``DESIGN_PARAMS="WIDTH 40"``) and the output buffer one of 39 bits (``map_result_t``, 4,486 cells with
-``DESIGN_PARAMS="WIDTH 39"``), all 32 entries deep. They have the paths of the alpha buffer on fewer bits, so only the
+``DESIGN_PARAMS="WIDTH 39"``, both on commit 6d30a50), all 32 entries deep. They have the paths of the alpha buffer on fewer bits, so only the
 alpha buffer is laid out. At ``STEPS`` = 2 each of these stores is split into two instances of 16 entries. The
 engine's own control, its bank read select and the wires between its sub-units are in none of these layouts.
 
 The alpha buffer holds 32 entries of 131 bits in flops, 4,192 bits, so its synthesis needs a memory limit above the
 flow's default of 4,096 bits. Every write data bit of a buffer goes from its port through a write enable select to 32
 flops, so the buffer is repaired for hold to a 0.1 ns margin with a buffer limit of 100 %, as the other units with flop
-inputs. The LLR stage's first detailed routing pass at a placement density of 0.6 ended with 21,883 violations, most of
+inputs. The LLR stage's first detailed routing pass at a placement density of 0.6 ended with 21,883 violations on commit b97b4d6, most of
 them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
 
 Two steps a clock
@@ -639,8 +653,9 @@ The LLR stage ``rsc_map_llr`` has no ``STEPS`` parameter, and the engine takes o
 above holds at two steps a clock. The alpha buffer keeps its 131 bits at ``STEPS`` = 2, where each of its two
 instances is 16 entries deep in place of 32, so it is not laid out again.
 
-The cell counts below are from the flow's synthesis step, at ``STEPS`` = 1 from the passing layouts in Layout results,
-which are from the tree before the parameter.
+The cell counts below are from the flow's synthesis step. Those at ``STEPS`` = 1 are from the passing layouts in Layout
+results, which are from the tree before the parameter and name their commits there, and those at ``STEPS`` = 2 were
+measured on commit 928ee7d, as were the figures of the runs that this section describes.
 
 .. list-table::
    :header-rows: 1
@@ -697,7 +712,7 @@ size would need fewer states, which the package fixes at 16, so the unit is list
 The reliability update at ``STEPS`` = 2 keeps its settings of one step a clock (25 % utilization, a placement density of
 0.4 and the output packer's layer settings). It met setup after global routing with 0.052 ns at the slow corner, but
 its detailed routing did not converge. Its first three passes ended with 30,545, 17,841 and 16,586 violations, 15,923
-of the last in Metal2 spacing and shorts, and the run was stopped there. A sparser floorplan was not tried on this tree.
+of the last in Metal2 spacing and shorts, and the run was stopped there. A sparser floorplan was not tried.
 
 The max-log-MAP recursion at ``STEPS`` = 2 has a path without a register from the ``nu`` port through the selects of
 the radix-4 step to the ``read_metric`` port, so the 4.0 ns budgets of the two ports take 8 ns of the clock. In the
@@ -722,7 +737,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 5 4 7 5 6 5 5 5 5 8 4 9 12
+   :widths: 10 5 4 7 5 6 5 5 5 5 8 4 8 11 7
 
    * - Unit
      - Cells
@@ -738,6 +753,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - Router DRC
      - Result
      - Measured by
+     - Measured on
    * - rsc_ingress_pnr
      - 111
      - 0
@@ -752,6 +768,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_ingress_pnr``
+     - 4096e81
    * - rsc_frame_sync_pnr
      - 28,169
      - 0
@@ -766,6 +783,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_frame_sync_pnr``
+     - this tree
    * - rsc_llr_store_pnr
      - 2,391
      - 32
@@ -780,6 +798,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_llr_store_pnr``
+     - 46c3e46
    * - rsc_qpp_gen_pnr
      - 1,582
      - 0
@@ -794,6 +813,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_qpp_gen_pnr``
+     - c81bf11
    * - rsc_iter_ctrl_pnr
      - 3,554
      - 12
@@ -808,6 +828,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_iter_ctrl_pnr``
+     - 9c8ec76
    * - rsc_metric_manager
      - 7,601
      - 0
@@ -822,6 +843,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_metric_manager``
+     - 15fddd0
    * - rsc_htu
      - 12,544
      - 0
@@ -836,6 +858,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_htu``
+     - 4096e81
    * - rsc_output_calc
      - 1,935
      - 0
@@ -850,6 +873,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_output_calc``
+     - 58a6070
    * - rsc_rtu_pnr
      - 14,714
      - 0
@@ -864,6 +888,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_rtu_pnr``
+     - c7a9d16
    * - rsc_out_packer_pnr
      - 14,531
      - 0
@@ -878,6 +903,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_out_packer_pnr``
+     - 0bbcac5
    * - rsc_encoder_pnr
      - 14,369
      - 2
@@ -892,6 +918,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_encoder_pnr``
+     - f426f43
    * - rsc_job_engine_pnr
      - 16,616
      - 0
@@ -906,6 +933,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_job_engine_pnr``
+     - c074434
    * - rsc_regfile_pnr
      - 33,391
      - 0
@@ -920,6 +948,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_regfile_pnr``
+     - c074434
    * - rsc_axi_mgr_pnr
      - 2,374
      - 0
@@ -934,6 +963,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_axi_mgr_pnr``
+     - c074434
    * - rsc_dec_mem
      - 5,968
      - 16
@@ -948,6 +978,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"``
+     - f426f43
    * - rsc_map_recursion_pnr
      - 7,395
      - 0
@@ -962,6 +993,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_map_recursion_pnr``
+     - b97b4d6
    * - rsc_map_llr_pnr
      - 22,084
      - 0
@@ -976,6 +1008,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_map_llr_pnr``
+     - c074434
    * - rsc_map_buffer_pnr
      - 12,226
      - 0
@@ -990,6 +1023,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_map_buffer_pnr``
+     - c074434
    * - rsc_output_calc, ``STEPS`` = 2
      - 5,040
      - 0
@@ -1004,6 +1038,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_output_calc DESIGN_PARAMS="STEPS 2"``
+     - 928ee7d
    * - rsc_htu, ``STEPS`` = 2
      - 22,393
      - 0
@@ -1018,6 +1053,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_htu DESIGN_PARAMS="STEPS 2"``
+     - 928ee7d
    * - rsc_llr_store_pnr, S = 8, ``STEPS`` = 2
      - 4,888
      - 16
@@ -1032,6 +1068,7 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_llr_store_pnr DESIGN_PARAMS="S 8 STEPS 2"``
+     - 928ee7d
    * - rsc_qpp_gen_pnr, S = 8, ``STEPS`` = 2
      - 6,709
      - 0
@@ -1046,20 +1083,24 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 0
      - pass
      - ``make pnr DESIGN=rsc_qpp_gen_pnr DESIGN_PARAMS="S 8 STEPS 2"``
+     - 928ee7d
 
-The table is from ``python3 scripts/pnr_table.py`` on the finished runs. The metric manager's detailed routing was
+The table is from ``python3 scripts/pnr_table.py`` on the finished runs, apart from the last column, which names the
+commit that each run was made on. The metric manager's detailed routing was
 stopped once during its antenna repair and then run again from its global route with the flow's ``do-5_2_route`` and
 ``do-finish`` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller
 passes with the floorplan described above, after two runs on a 1,620 um die in three macro columns had failed in hold
 repair and in global routing. The output packer and the LLR store, which register their memory read data and parity
-results before they leave the unit, were laid out again on this tree. The output packer's worst setup slack went from
-0.599 ns to 0.866 ns and the LLR store's from 0.112 ns to 2.017 ns. The register file passes with one of its four
-slots, after a hold repair that added 6,632 buffers at a 0.2 ns margin. The reliability update passes on its third run,
+results before they leave the unit, were laid out again on commits 0bbcac5 and 46c3e46. The output packer's worst setup
+slack went from 0.599 ns to 0.866 ns and the LLR store's from 0.112 ns to 2.017 ns, against their layouts on commit
+4096e81. The register file passes with one of its four
+slots, after a hold repair that added 6,632 buffers at a 0.2 ns margin (commit 46c3e46). The reliability update passes on its third run,
 with a core at 25 % utilization, a placement density of 0.4 and the output packer's layer settings. Its two runs at the
-defaults did not finish detailed routing, and the better one had 7,215 violations after its second pass.
+defaults did not finish detailed routing, and the better one had 7,215 violations after its second pass (commit
+df8ddae).
 
 The max-log-MAP recursion passes on its first run at the defaults. Its detailed routing started from 8,356 violations,
-most of them Metal2 spacing and shorts, and ended with none after six passes. Its worst setup path at the slow corner
+most of them Metal2 spacing and shorts, and ended with none after six passes (commit b97b4d6). Its worst setup path at the slow corner
 runs from the ``nu`` port, with its 4.0 ns input budget, through the select of the source states into a metric
 register. In the engine ``nu`` comes from a register. The LLR stage, the alpha buffer and the window bank have no
 finished layout (see Known issues).
@@ -1067,17 +1108,18 @@ finished layout (see Known issues).
 The encoder's outer code starts a clock after the job, from a registered start and CRC length, and its inner code
 takes registered copies of ``N``, ``delta0`` and ``dd``. No path from a port of ``rsc_encoder_pnr`` then runs through
 the CRC column sum or the permutation adds. The reader still starts on the job start, so the first data read keeps its
-cycle. Its worst setup path, with 1.291 ns, runs from the reader's buffer pointer through the word select and the CRC
+cycle. On commit f426f43 its worst setup path, with 1.291 ns, runs from the reader's buffer pointer through the word select and the CRC
 column sum to the CRC register, and its worst hold slack, 0.010 ns at the fast corner, is at a data pin of an
 interleaver macro. Before this change the encoder's layout missed setup at the slow corner by 0.219 ns from the
-``job_start`` port to the CRC register.
+``job_start`` port to the CRC register (commit c7a9d16).
 
 The decision memory is laid out from ``rsc_dec_mem`` itself with ``DESIGN_PARAMS="S 8 DEPTH 33"``, which
 ``scripts/pnr_table.py`` leaves out of the command it prints. Its global routing removed the overflow in 9 of its 30
-extra iterations, and its detailed routing went from 15,063 violations after the first pass to none after the eighth.
+extra iterations, and its detailed routing went from 15,063 violations after the first pass to none after the eighth
+(commit f426f43).
 
 The rows that name ``STEPS`` = 2 are the layouts at two steps a clock, each from a worktree of its own, and
-``scripts/pnr_table.py`` leaves ``DESIGN_PARAMS`` out of the command it prints for them as well. The hard decision
+``scripts/pnr_table.py`` leaves ``DESIGN_PARAMS`` out of the command it prints for them as well. On commit 928ee7d the hard decision
 traceback passes at the defaults, and its detailed routing went from 36,784 violations after the first pass to none
 after the fifteenth. The output calculation passes on a 480 um die. The LLR store passes with the grid of 16
 dual-port macros, and its detailed routing went from 9,313 violations after the first pass to none after the eighth. The section Two steps a clock gives the units that
@@ -1086,8 +1128,8 @@ have no such row, and the known issues give the reasons.
 Sixteen layouts pass. They are the ingress, the frame synchronizer, the LLR store, the QPP generator, the iteration
 controller, the metric manager, the hard decision traceback, the output calculation, the reliability update, the output
 packer, the encoder, the job engine, the register file (one of its four slots), the AXI manager, the large build's
-decision memory and the max-log-MAP recursion in its backward form. Their worst setup slack is 0.866 ns (output packer, slow corner) and their worst hold slack 0.010 ns
-(encoder, fast corner). Where a unit's RTL changed after its layout only in comments or by changes proven equivalent
+decision memory and the max-log-MAP recursion in its backward form. Their worst setup slack is 0.866 ns (output packer, slow corner, commit 0bbcac5) and their worst hold slack 0.010 ns
+(encoder, fast corner, commit f426f43). Where a unit's RTL changed after its layout only in comments or by changes proven equivalent
 with eqy, the layout was not repeated. The register file has one logic change since its layout: its receive path configuration takes the enable straight
 from the ``CTRL`` bit, in place of a registered copy one cycle later. The AXI manager, the job engine and the register
 file were also not laid out again after ``IRQ_STATUS.CPL`` came to be set from the handshake of the completion write's
@@ -1100,9 +1142,9 @@ Gate level
 ``make gate-sim`` compiles the netlist of ``make synth BUILD=small`` once in Verilator and runs on it each top-level
 test named in ``GATE_TESTS``, by default ``top_desc_err`` and ``top_decode_single``, with that test's plusargs from
 ``dv/tests/top.list`` and the seed of ``SEED``. ``syn/gate.tcl`` replaces every standard cell by its function from the
-Liberty view and keeps the units as modules. Verilator cannot read the sequential UDPs of the IHP cell models, and an
-earlier ``make gate-sim`` that kept a module per cell was still in Verilator's module inlining step after 39 minutes on
-the netlist's 258,824 cell instances (the SISO engine's counted once). Only cells without a load are removed, which are
+Liberty view and keeps the units as modules. Verilator cannot read the sequential UDPs of the IHP cell models, and a
+``make gate-sim`` that kept a module per cell was still in Verilator's module inlining step after 39 minutes on the
+netlist's 258,824 cell instances (the SISO engine's counted once) on commit 8ee7cdf. Only cells without a load are removed, which are
 the inverted flop states (IQN) of the Liberty view. The SRAM macros use the simulation models of RTL simulation in
 ``dv/models/``.
 
@@ -1157,7 +1199,7 @@ CI time
 ``bash .ci/run`` runs ``make ci``, which starts lint, test on both builds with coverage, elab, formal and mutants side
 by side, and then coverage. The target is half an hour.
 
-The run of the tree with the max-log-MAP tests took 50 min 58 s on 8 cores with 122 minutes of user and 9 minutes of
+The run of commit 0c90da6, the first with the max-log-MAP tests, took 50 min 58 s on 8 cores with 122 minutes of user and 9 minutes of
 system CPU time, while both builds' synthesis, the gate-level compile, two layouts and the reference model's curves
 shared the machine. Lint, elab, formal (every proof) and mutants (32 killed, 1 proved equivalent, 2 waived) passed.
 The tests passed 174 of the large build and 167 of the small build, each with one known failure, and failed
@@ -1167,20 +1209,21 @@ the full run was not repeated. The coverage step failed only because that test l
 99.0 % of lines and 98.2 % of branches on both builds with every cover point hit. From its CPU time the run is
 estimated at about 66 minutes on 2 cores, and this was not measured.
 
-The run of the tree that moved the tests into class methods took 28 min 16 s on 8 cores with 70 minutes of user and 7 minutes of system CPU time, and it
+The run of commit 95e65cd, which has the tests in class methods, took 28 min 16 s on 8 cores with 70 minutes of user and 7 minutes of system CPU time, and it
 passed. Other engineers' builds and two layouts shared the machine, and its one-minute load average was 9 to 57 (mean
 37) over the run. It passed 139 tests of the large build and 132 of the small build, each with one known failure, and
 the mutants gave 27 killed, 1 proved equivalent and 2 waived. On 2 cores it is estimated at about 39 minutes from its
-CPU time, and this was not measured (see Known issues). A run of the tree before its last change to
-``dv/tb/rsc_tb_fw.svh`` took 52 min 12 s at a mean load average of 40, with 82 minutes of CPU time, and failed because
-the mutant runner's 30-minute limit stopped ``m004`` and ``m005`` while their testbenches were still compiling. An
-earlier run, on an older tree beside unit layouts, took 27 min 51 s with 167 minutes of CPU time. A run of the tree just
+CPU time, and this was not measured (see Known issues). A run of commit 5c5b6cb, before the last change to
+``dv/tb/rsc_tb_fw.svh``, took 52 min 12 s at a mean load average of 40, with 82 minutes of CPU time, and failed because
+the mutant runner's 30-minute limit stopped ``m004`` and ``m005`` while their testbenches were still compiling. A run of
+commit a53e3c4 beside unit layouts took 27 min 51 s with 167 minutes of CPU time. A run of commit 032494a, just
 before the tests moved into class methods, on the same machine in the same hour, was stopped after 40 minutes, after
 the kernel had ended the compile of the top-level testbench's 61 MB file for lack of memory (``cc1plus`` at 6.3 GB), so
 it gives no time.
 
 The table gives the largest generated C++ file of each testbench and its compile time (Verilator and C++) in the
-coverage builds of ``bash .ci/run``, before the change (the stopped run) and after it (that run). The
+coverage builds of ``bash .ci/run``, before the change (the stopped run of commit 032494a) and after it (the run of
+commit 95e65cd). The
 times depend mostly on the load, which was lower at the start of the stopped run.
 
 =============  ======================  ====================  =========================  ========================
@@ -1196,7 +1239,8 @@ encoder        0.3                     0.3                   36 large, 36 small 
 RAM wrapper    0.4                     0.4                   55 large, 125 small        136 large, 133 small
 =============  ======================  ====================  =========================  ========================
 
-The top-level testbench's compile of the small build without coverage was timed on both trees side by side on 3 cores
+The top-level testbench's compile of the small build without coverage was timed on commits 032494a and 95e65cd side by
+side on 3 cores
 with ccache disabled (``CCACHE_DISABLE=1 python3 scripts/run_tests.py --build small --test top_reg_reset --jobs 3``).
 Before the change it took 731 s with 388 s of user CPU time and 5.6 GB of memory in one compiler process, and after
 it 193 s with 251 s and 0.6 GB. Its largest file went from 54.4 MB to 1.0 MB. The register file testbench without
@@ -1260,15 +1304,15 @@ one per algorithm::
    make model MODEL_ARGS="--points 1.95,2.00,2.05 --max-bits 1e7 --workers 3"
    make model MODEL_ARGS="--algorithm map --points 1.90,1.95,2.00 --max-bits 1e7 --workers 3"
 
-The first (SOVA with the Hagenauer rule) writes ``curves.txt`` and crosses a BER of 1e-4 between 2.00 and 2.05 dB,
+Both were run on commit 048d8aa. The first (SOVA with the Hagenauer rule) writes ``curves.txt`` and crosses a BER of 1e-4 between 2.00 and 2.05 dB,
 with 7 to 16 frame errors per point. The second writes ``curves_map.txt`` and crosses it between 1.95 and 2.00 dB,
 with 3 to 6 frame errors per point, so its crossings rest on few frames. A point stops once it holds 1,000,000 bits and
 100 errors in both arithmetics, and ``--workers`` sets how many frames a round decodes, so the bit count of a point
 depends on it. The slip recovery trials of ``make test BUILD=small TEST=sync_slip SEED=11`` run at Eb/N0 = 2.02 dB, the
-fixed-point crossing of an earlier run of the first command with ``--workers 2`` and no fixed points.
+fixed-point crossing of a run of the first command with ``--workers 2`` and no fixed points on commit 5c11199.
 
-The curves of the general inner code (1 + D^2)/(1 + D + D^2) at K = 2,048 and rate 1/2 come from an earlier tree with
-the same decoder model. The first run is::
+The curves of the general inner code (1 + D^2)/(1 + D + D^2) at K = 2,048 and rate 1/2 come from commit ab57aae, whose
+decoder model is the same. The first run is::
 
    make model MODEL_ARGS="--inner rec_4_n --whole-frame --points 12.5,13,13.25,13.5,14 --max-bits 1.2e6"
 

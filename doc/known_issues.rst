@@ -15,17 +15,17 @@ Restrictions of the code family
    * - Issue
      - Reason and status
    * - A general inner code reaches BER 1e-4 late. With (1 + D^2)/(1 + D + D^2) at K = 2,048 and rate 1/2 the large
-       build's schedule needs 14.17 dB in fixed point, 0.57 dB more than the whole-frame decode, and the fixed-point
+       build's schedule needs 14.17 dB in fixed point on commit ab57aae, 0.57 dB more than the whole-frame decode, and the fixed-point
        loss is 0.53 dB against the specification's 0.1 dB (README, section Results).
      - The inverse of such a code has infinite length, so the first inner half carries little information and the
        decode has no waterfall even on one engine. On the segment schedule a channel error before a segment boundary
        makes the chained boundary state wrong, and the corrected extrinsics of every later segment are then wrong on
        about half of their bits at full reliability. The fixed-point decode loses frames that the floating-point
-       decode recovers (one of 672 at 14.0 dB). Each figure rests on 0 to 4 frame errors per point near 1e-4. These
+       decode recovers (one of 672 at 14.0 dB on commit ab57aae). Each figure rests on 0 to 4 frame errors per point near 1e-4. These
        points stop at the bit limit of their runs (``--max-bits`` of 1.1 and 1.2 million, 576 to 672 frames), short
        of the reference check's 100 errors per point. One change of the schedule was tried in the model only:
        capping the corrected extrinsics of each segment at the path-metric margin of the boundary states before it
-       halved the fixed-point bit errors at 12.5 dB on 144 frames and changed little at 13.0 dB. It is not specified
+       halved the fixed-point bit errors at 12.5 dB on 144 frames and changed little at 13.0 dB (commit ace77a7). It is not specified
        or built.
    * - Max-log-MAP with the general inner code (1 + D^2)/(1 + D + D^2) misses the throughput target on the small
        build.
@@ -39,11 +39,11 @@ Restrictions of the code family
    * - At K = 8,192 and rate 1/2, N = 16,392 = 2^3 x 3 x 683 admits only ``f2`` of 4,098, 8,196 or 12,294, so the
        quadratic permutation is nearly linear.
      - The interleaver is weak at this size and costs coding gain. The reference model left 54 bit errors in one
-       frame at 2.5 dB after 8 iterations. The block decodes it correctly, and the choice of K and rate is
+       frame at 2.5 dB after 8 iterations on commit 5c11199. The block decodes it correctly, and the choice of K and rate is
        firmware's.
    * - The largest K of the legal block sizes table at rate 3/4 (N = 10,928 = 2^4 x 683) and, on the small build,
        at rate 4/5 (N = 10,244 = 2^2 x 13 x 197) also leave a nearly linear permutation.
-     - ``f2`` must be a multiple of 1,366 or of 5,122. At seeds 1 and 2 the model's decodes after 6 iterations kept
+     - ``f2`` must be a multiple of 1,366 or of 5,122. On commit 8204a5a, at seeds 1 and 2, the model's decodes after 6 iterations kept
        17 to 42 bit errors per frame in ``top_largest_k_3_4`` at 3.5 dB and 10 to 83 in ``top_largest_k_4_5`` on the
        small build at 4.5 dB, so those jobs end with CRC_FAIL. The block gives the model's results value by value.
        These tests therefore check the decoder at the largest K, but not that such a frame can be decoded.
@@ -79,7 +79,7 @@ Two steps a clock
        smallest survivor) and, with four states, ``lemma_mu`` (the minimum subtracted after a clock is that of single
        steps).
      - The tasks of ``make formal`` at two steps a clock take them as assumptions, so their verdicts hold only where the
-       lemmas do (Formal verification guide, section Single steps of the metric manager). The task ``radix4``, the
+       lemmas do (Formal verification guide, section Single steps of the metric manager). On commit 2fa3c0e the task ``radix4``, the
        compare alone with free inputs, had no verdict after 6 minutes with ``abc pdr``, and after 2 and 1.5 minutes
        with ``smtbmc`` on yices and bitwuzla. The bounded tasks ``steps2_nu1_minimum`` and ``steps2_nu2_minimum``
        (depth 6, yices) were still at clock 3 after 3 minutes, and ``abc pdr`` on the first of them had no verdict
@@ -93,7 +93,7 @@ Two steps a clock
        at two. Trellises of 8 and 16 states rest on simulation at both step counts.
    * - The max-log-MAP recursion proof runs at one step a clock.
      - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
-       minutes and were stopped, and no later attempt was made. Normalization and single steps of the two-step
+       minutes on commit c074434 and were stopped, and no later attempt was made. Normalization and single steps of the two-step
        recursion rest on the recursion's checker in simulation.
    * - The run time of ``make formal`` with ``FORMAL_PARALLEL`` = 4 was not measured.
      - It was measured only with ``FORMAL_PARALLEL=2`` (README, section Results), on a machine shared with other
@@ -144,7 +144,7 @@ Testbench strength
 ------------------
 
 A set of faults was planted by hand, one at a time, in copies of the RAM wrapper, the SISO engine, the receive path and
-the decode datapath, and run against each unit's test list. Of 29 faults, 17 were caught by the tests as they were, 9
+the decode datapath, and run against each unit's test list on commit b6d146f. Of 29 faults, 17 were caught by the tests as they were, 9
 are caught after the testbenches were extended, and the three below survive.
 
 .. list-table::
@@ -207,17 +207,17 @@ Implementation and sign-off
        reset net and hold at both corners are checked only by ``make pnr``, one unit at a time against the port
        budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires. The recursions of the
        max-log-MAP engine at two steps a clock leave the least margin for wires, 2.634 ns through 73 levels of logic,
-       and no unit at two steps a clock has been laid out.
+       and the recursion has no layout at two steps a clock.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
        with 6.236 ns of slack, and the decision memory read has 7.996 ns (``make synth BUILD=large``). The margin left
-       for wires is checked only after placement. The routed LLR store of this tree has 2.017 ns of setup slack at
-       the slow corner (``make pnr DESIGN=rsc_llr_store_pnr``), where its layout before the read data was registered
-       had 0.112 ns from a macro to an output port.
+       for wires is checked only after placement. The routed LLR store has 2.017 ns of setup slack at
+       the slow corner on commit 46c3e46 (``make pnr DESIGN=rsc_llr_store_pnr``), where its layout on commit 4096e81,
+       before the read data was registered, had 0.112 ns from a macro to an output port.
    * - The encoder's layout meets hold at the fast corner by 0.010 ns.
-     - ``make pnr DESIGN=rsc_encoder_pnr`` repairs hold to a 0.3 ns margin, and the routed wires take 0.29 ns of it at
-       a data pin (``A_DIN[8]``) of an interleaver macro. With a 0.1 ns margin an earlier run missed hold by 0.086 ns
+     - ``make pnr DESIGN=rsc_encoder_pnr`` on commit f426f43 repairs hold to a 0.3 ns margin, and the routed wires take 0.29 ns of it at
+       a data pin (``A_DIN[8]``) of an interleaver macro. With a 0.1 ns margin a run on commit df8ddae missed hold by 0.086 ns
        at an address pin of the same RAM. The margin also puts hold delay cells on the CRC column sum, which the
        ``job_crc_cols`` ports feed directly, and these cells lengthen the encoder's own register paths through the sum
        (3.9 ns on the worst one after clock tree synthesis). The run still meets setup at the slow corner with
@@ -236,16 +236,16 @@ Implementation and sign-off
        differences are in ``syn/`` and ``doc/``. A run on an idle machine was started on this tree and had no result
        when it was written, so CI has not passed on this tree and its time on 2 cores was not measured.
    * - The large build is synthesized and timed in three runs, not as one netlist.
-     - The one-step large build of 1.7 million cells took 6.1 GB in OpenROAD, so its four million cells at two steps
+     - The one-step large build of 1.7 million cells took 6.1 GB in OpenROAD on commit df8ddae, so its four million cells at two steps
        are estimated at about 15 GB, more than a shared machine leaves free. ``make synth BUILD=large`` therefore maps
        and times each engine once and the rest of the build with timing models of the engines (Implementation,
        section Synthesis and timing). Every path is timed, those across an engine's ports
        through its model. The buffering inside an engine does not see the load of the units around it, and the model
        is of the slow corner alone, so the figures of the boundary paths are those of the model.
    * - ``make test BUILD=large COVERAGE=1`` fails its two largest compiles by the time limit on a loaded machine.
-     - ``scripts/run_tests.py`` stops a testbench compile after 30 minutes. At a load average of about 35 on 8 cores
+     - ``scripts/run_tests.py`` stops a testbench compile after 30 minutes. On commit 8416219, at a load average of about 35 on 8 cores,
        the coverage builds of ``rsc_tb_top`` and ``rsc_dp_tb`` at ``STEPS`` = 2 took longer, so every top-level and
-       datapath test failed with ``compile timed out``. Finished under a limit of two hours, the coverage build of
+       datapath test failed with ``compile timed out``. Finished under a limit of two hours on commit 8416219, the coverage build of
        ``rsc_dp_tb`` with ``-GSTEPS=2`` took 1,286 s (Verilator 242 s, C++ 1,044 s). The limit in the script was
        not changed. A large-build test registered with ``-GSTEPS=2`` now shares the build's own model, because
        the runner drops a parameter that the build already sets.
@@ -260,11 +260,13 @@ Implementation and sign-off
    * - The units whose RTL took the ``STEPS`` parameter were not laid out again at ``STEPS`` = 1.
      - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
        iteration controller's layout top and the max-log-MAP recursion changed their logic even at one step a clock
-       (for example the output calculator's held results), and their last passing layouts are from the tree before.
+       (for example the output calculator's held results), and their last passing layouts are from before the parameter (Implementation, section Layout results, gives
+       the commit of each).
        ``make synth BUILD=small`` of this tree times them before placement with 5.100 ns of worst slack. The layouts
        of this tree went to two steps a clock first, and those at one step had not been run.
    * - The metric manager is not laid out at ``STEPS`` = 2.
-     - The flow's synthesis step of ``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"`` gives 74,641 cells,
+     - On commit 928ee7d the flow's synthesis step of ``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"`` gives
+       74,641 cells,
        ten times the unit at one step a clock and more than twice what routes in an hour, and the run was stopped in
        its floorplan step. There the netlist missed setup at the slow corner by 3.651 ns after resizing, from the
        ``nu`` port with its 4.0 ns input delay to the ``second_edge`` register. Without buffering, the worst path from
@@ -272,16 +274,16 @@ Implementation and sign-off
        section Two steps a clock). The unit has no chain of identical stages that a layout top could shorten, and its
        16 states are fixed by the package, so a reduced top needs a change of the RTL.
    * - The reliability update is not laid out at ``STEPS`` = 2.
-     - ``make pnr DESIGN=rsc_rtu_pnr DESIGN_PARAMS="STEPS 2"`` (38,459 cells, with the sparse settings that passed at one
-       step a clock) met setup after global routing with 0.052 ns, but detailed routing did not converge. Its first
+     - ``make pnr DESIGN=rsc_rtu_pnr DESIGN_PARAMS="STEPS 2"`` on commit 928ee7d (38,459 cells, with the sparse settings
+       that passed at one step a clock) met setup after global routing with 0.052 ns, but detailed routing did not converge. Its first
        three passes ended with 30,545, 17,841 and 16,586 violations, nearly all of them Metal2 spacing and shorts, and
-       the run was stopped. A second run with a sparser core was not made on this tree.
+       the run was stopped. A second run with a sparser core was not made.
    * - The max-log-MAP recursion is not laid out at ``STEPS`` = 2.
-     - Its layout top (34,395 cells at ``STEPS`` = 2) has a path without a register from the ``nu`` port to the
+     - Its layout top (34,395 cells at ``STEPS`` = 2 on commit 928ee7d) has a path without a register from the ``nu`` port to the
        ``read_metric`` port, which missed setup at the slow corner by 2.700 ns in the floorplan step of
        ``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"``, so that run was stopped. Both ports carry
        the 4.0 ns budgets of ``syn/rsc.sdc``. The worst path from a register has 0.961 ns. A layout needs a top that
-       registers one end of the path, as the engine does for ``nu``, and none was made on this tree.
+       registers one end of the path, as the engine does for ``nu``, and none was made.
    * - The iteration controller has no finished layout at ``STEPS`` = 2.
      - Its run (``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"``) came after the other layouts at two
        steps a clock and was stopped in global placement to free the machine for CI. The floorplan of its 16
@@ -289,13 +291,13 @@ Implementation and sign-off
        finished run.
    * - The mutants can fail CI on a loaded machine by their time limit alone.
      - ``run_mutants.py`` stops a mutant after 30 minutes, its testbench compile included, and runs four at a time at a
-       lower priority beside the test compiles. In the run of the tree before its last testbench change (load average
+       lower priority beside the test compiles. In the run of commit 5c5b6cb (load average
        up to 61) ``m004`` and ``m005`` were stopped while their testbenches compiled, so ``make mutants`` failed. Both
-       were killed in the run of this tree and in the stopped run before the tests moved into class methods.
+       were killed in the run of commit 95e65cd and in the stopped run of commit 032494a.
    * - The register file testbench draws other random configurations in its coverage build than without coverage,
        for the same seed.
-     - ``regfile_slot`` at ``SEED=1`` on the small build makes 9,457 checks with coverage and 9,029 without, on the
-       tree before and after the tests moved into class methods alike. The configurations agree up to the first CRC
+     - ``regfile_slot`` at ``SEED=1`` on the small build makes 9,457 checks with coverage and 9,029 without, on
+       commits 032494a and 95e65cd alike. The configurations agree up to the first CRC
        polynomial drawn with ``$urandom``, which Verilator evaluates twice for a field that spans two words of the
        slot record. The cause of the difference between the builds was not traced. Either build is repeatable, so
        a failure is reproduced with the build and seed that showed it.
@@ -305,7 +307,7 @@ Implementation and sign-off
        check, but the target does not apply it.
    * - The reliability update passes only with its third run's settings.
      - Its first two runs of ``make pnr DESIGN=rsc_rtu_pnr``, at 35 % utilization and a placement density of 0.6, did
-       not finish detailed routing (7,215 violations after the second pass of the better one). Each bit of
+       not finish detailed routing (7,215 violations after the second pass of the better one, commit df8ddae). Each bit of
        ``xchg_delta`` and ``xchg_win`` drives every stage of its state, which crowds the routing around those nets. The
        third run, at 25 % utilization, a density of 0.4 and more of Metal2 and Metal3 held back in global routing,
        passes (Implementation, section Layout).
@@ -334,7 +336,7 @@ Implementation and sign-off
    * - The commands for the curves of the general inner code (Implementation, section Reference model curves) do not
        give the worker count of their runs.
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point
-       (576 and 672 in those runs) depends on ``--workers``, which the commands leave at the machine's core count.
+       (576 and 672 in those runs, on commit ab57aae) depends on ``--workers``, which the commands leave at the machine's core count.
    * - The netlist of the large build has not been simulated at gate level.
      - ``make gate-sim`` and ``make gate-reset`` ran on the small build's netlist. The large build's synthesis leaves
        three netlists, the rest of the build and one for each engine, and both engine netlists hold their own
