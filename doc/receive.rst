@@ -278,27 +278,40 @@ A consumer model reads every frame through the decoder port and compares it with
 checkers ``rsc_ingress_chk``, ``rsc_frame_sync_chk`` and ``rsc_llr_store_chk`` check the stream rules, the pair
 buffer, the event queue and record queue limits, frame lengths, deskew limits and buffer ownership in every test.
 
-All cases use ``K = 64`` at rate 1/2 (``N = 136``), except ``rx_clean`` with ``K = 512`` (``N = 1,032``).
+All cases use ``K = 64`` at rate 1/2 (``N = 136``), except ``rx_clean`` with ``K = 512`` (``N = 1,032``) and the two
+slot change cases, whose slots have ``K`` of 288, 300 and 276 (``N`` of 584, 608 and 560).
 
-===================  ====================================================================================
-Test                 Case
-===================  ====================================================================================
-``rx_clean``         clean acquisition and lock, 2 % erasures
-``rx_weights``       weights 13 and 6, saturating symbols, 5 % erasures
-``rx_single``        channel B disabled, its source idle at random and sending garbage
-``rx_inverted``      both channels inverted from the start
-``rx_stall``         random gaps on each channel, long stalls (two inside markers), receive path and
-                     slot disabled for 40 clocks four times
-``rx_slip_both``     slips of -3, +5, -7 and +1 symbols on both channels
-``rx_slip_one``      slips of -4, +6, +2, -7 and -8 symbols on one channel at a time
-``rx_invert_one``    channel B inverted in the middle of a frame
-``rx_loss``          one missing marker bridged by the flywheel, then three missing markers, loss and
-                     reacquisition
-``rx_backpressure``  slow consumer, the store holds the input back
-``rx_swap``          consumer timing that leaves markers waiting for a free buffer
-``rx_reset``         reset in mid-stream, with a symbol taken in the first cycle after reset
-``sync_slip``        1,000 trials of a slip of 1 to 7 symbols inside a frame, on both channels or on one
-===================  ====================================================================================
+========================  ====================================================================================
+Test                      Case
+========================  ====================================================================================
+``rx_clean``              clean acquisition and lock, 2 % erasures
+``rx_weights``            weights 13 and 6, saturating symbols, 5 % erasures
+``rx_single``             channel B disabled, its source idle at random and sending garbage
+``rx_inverted``           both channels inverted from the start
+``rx_stall``              random gaps on each channel, long stalls (two inside markers), receive path and slot
+                          disabled for 40 clocks four times
+``rx_slip_both``          slips of -3, +5, -7 and +1 symbols on both channels
+``rx_slip_one``           slips of -4, +6, +2, -7 and -8 symbols on one channel at a time
+``rx_invert_one``         channel B inverted in the middle of a frame
+``rx_loss``               one missing marker bridged by the flywheel, then three missing markers, loss and
+                          reacquisition
+``rx_backpressure``       slow consumer, the store holds the input back
+``rx_swap``               consumer timing that leaves markers waiting for a free buffer
+``rx_reset``              reset in mid-stream, with a symbol taken in the first cycle after reset
+``rx_early_flywheel``     flywheel frames after one and two misses closed by early markers (-5, -8, -1)
+``rx_early_invert``       short frames (-5, -3, -6, -2) closed by a marker of the other polarity, one of them
+                          a flywheel frame
+``rx_slot_change_long``   receive slot changed mid-frame to a slot of longer ``N`` (584 to 608), that frame 3
+                          symbols short
+``rx_slot_change_short``  as ``rx_slot_change_long``, to a slot of shorter ``N`` (584 to 560)
+``rx_late_loss``          ``flywheel_max`` 1, markers late by 9, 12, 16, 20 and 21 symbols, each giving loss
+                          and reacquisition at the late marker
+``rx_slip_loss``          ``flywheel_max`` 3, slips of 9, 12, 16, 20 and 21 symbols either way, each giving
+                          two flywheel frames, loss and reacquisition
+``rx_fsm_commit``         the state machine alone on driven correlation, ``N`` changed from three steps before
+                          to three after a marker decision, with and without gaps, and slips of -3 and +5
+``sync_slip``             1,000 trials of a slip of 1 to 7 symbols inside a frame, on both channels or on one
+========================  ====================================================================================
 
 A ``sync_slip`` trial passes when the frames before and after the damaged one are both received intact, the latter
 without the flywheel flag, and no loss is declared. The test fails below 99 %. Every trial runs at rate 1/2 with 6-bit

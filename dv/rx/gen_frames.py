@@ -57,7 +57,25 @@ DEFAULTS = {
     "pause": 0,
     "slot": 1,
     "generation": 0x5A,
+    # Cases of the stream model (see stream_records): receive slots as slot: (K, generation), changes of the
+    # receive slot as (frame, new slot) in the middle of that frame, polarity toggles of both channels from the
+    # first symbol of a frame's marker, and D zero symbols inserted in front of a frame's marker
+    "model": "legacy",
+    "slots": None,
+    "changes": [],
+    "invert_at": [],
+    "late": [],
 }
+
+# Pairs between the end of the window that decides a marker and the accepted pair at which the decision is
+# made: the deskew tap (94 after reset) and the correlator's adder tree (3)
+DECISION_LAG = 97
+# Distance in pairs that a receive configuration change keeps from every decision
+CHANGE_MARGIN = 60
+
+# Sizes of the late markers and the large slips, beyond the lock window of 8 up to one past the last size the
+# fault report names
+LOSS_SIZES = [9, 12, 16, 20, 21]
 
 
 def case_params(name, rng):
@@ -93,6 +111,34 @@ def case_params(name, rng):
         p.update(frames=6, parity=(2, 5))
     elif name == "rx_reset":
         p.update(frames=8, reset_frame=3)
+    elif name == "rx_early_flywheel":
+        # Flywheel frames closed by an early marker: one after a single miss, one after two, and one at the
+        # window's edge
+        p.update(model="stream", frames=16, bad_markers=[3, 7, 8, 12],
+                 slips=[(3, "both", -5), (8, "both", -8), (12, "both", -1)])
+    elif name == "rx_early_invert":
+        # Short frames whose closing marker starts an inverted stretch, a normal one again, and a flywheel frame
+        # closed the same way
+        p.update(model="stream", frames=16, invert_at=[3, 7, 11], bad_markers=[10],
+                 slips=[(2, "both", -5), (6, "both", -3), (10, "both", -6), (13, "both", -2)])
+    elif name == "rx_slot_change_long":
+        # Receive slot changed in the middle of frame 3 to a slot of longer N, frame 3 sent 3 symbols short
+        p.update(model="stream", frames=8, slot=0, slots={0: (288, 0x33), 1: (300, 0xC4)},
+                 changes=[(3, 1)], slips=[(3, "both", -3, 3 * 584 // 4)])
+    elif name == "rx_slot_change_short":
+        # As rx_slot_change_long, to a slot of shorter N
+        p.update(model="stream", frames=8, slot=0, slots={0: (288, 0x33), 1: (276, 0xC4)},
+                 changes=[(3, 1)], slips=[(3, "both", -3, 3 * 584 // 4)])
+    elif name == "rx_late_loss":
+        # flywheel_max 1: a marker late by D misses the window, declares loss and is acquired by search
+        p.update(model="stream", frames=18, fly_max=1, late=[(2 + 3 * i, d) for i, d in enumerate(LOSS_SIZES)])
+    elif name == "rx_slip_loss":
+        # flywheel_max 3: the stream gains or loses D symbols, three misses declare loss, search reacquires
+        slips = []
+        for i, d in enumerate(LOSS_SIZES):
+            slips.append((2 + 12 * i, "both", d))
+            slips.append((8 + 12 * i, "both", -d))
+        p.update(model="stream", frames=12 * len(LOSS_SIZES) + 4, slips=slips)
     elif name == "sync_slip":
         p.update(frames=3 * SLIP_TRIALS, ebn0=SLIP_EBN0_DB, trials=SLIP_TRIALS)
         relative = 0
@@ -158,18 +204,35 @@ class Stream:
 
 def build(p, seed, out_dir, s):
     rng = np.random.default_rng(seed)
-    k = p["k"]
-    n = 2 * (k + 4)
-    w = n // s
     frames = p["frames"]
-    period = n + MARKER_LEN
+    total_frames = frames + 1
+
+    # Receive slots and the frame length of each transmitted frame: a frame is sent with the N of the slot that
+    # is active when its marker is decided, and a change in the middle of a frame applies from the next marker
+    slots = p["slots"] or {p["slot"]: (p["k"], p["generation"])}
+    slot_n = {slot: 2 * (k_slot + 4) for slot, (k_slot, _) in slots.items()}
+    for slot, n_slot in slot_n.items():
+        if n_slot % s:
+            sys.exit("N = %d of slot %d is not a multiple of S = %d" % (n_slot, slot, s))
+    n = slot_n[p["slot"]]
+    w = n // s
+    change_to = dict(p["changes"])
+    frame_slot = []
+    current = p["slot"]
+    for f in range(total_frames + 1):
+        frame_slot.append(current)
+        current = change_to.get(f, current)
+    frame_n = [slot_n[slot] for slot in frame_slot]
+    if p["model"] == "legacy" and len(set(frame_n)) != 1:
+        sys.exit("the legacy model takes one N")
 
     # Transmit bits: preamble, frames and a closing marker with its frame
     marker = marker_bits(MARKER_DEFAULT)
-    total_frames = frames + 1
-    length = PREAMBLE + total_frames * period + TAIL
+    starts = [PREAMBLE]
+    for f in range(total_frames):
+        starts.append(starts[-1] + MARKER_LEN + frame_n[f])
+    length = starts[total_frames] + TAIL
     bits = rng.integers(0, 2, length).astype(np.uint8)
-    starts = [PREAMBLE + f * period for f in range(total_frames + 1)]
     for f in range(total_frames + 1):
         if f in p["bad_markers"] or starts[f] + MARKER_LEN > length:
             continue
@@ -183,6 +246,8 @@ def build(p, seed, out_dir, s):
         if inv is not None:
             first = 0 if inv == 0 else starts[inv] + MARKER_LEN + n // 2
             analog[first:] = -analog[first:]
+        for f in p["invert_at"]:
+            analog[starts[f]:] = -analog[starts[f]:]
         symbols = channel.quantise(analog, p["q_scale"])
         erased = rng.random(length) < p["erase"]
 
@@ -197,8 +262,15 @@ def build(p, seed, out_dir, s):
     # Slips inside a frame's data, dropping or inserting symbols
     slip_at = {}
     per_channel = ([], [])
-    for frame, kind, amount in p["slips"]:
-        at = starts[frame] + MARKER_LEN + int(rng.integers(8, n - 16))
+    for item in p["slips"]:
+        frame, kind, amount = item[:3]
+        if len(item) > 3:
+            at = starts[frame] + MARKER_LEN + item[3]
+        elif p.get("draw", p["model"]) == "legacy":
+            at = starts[frame] + MARKER_LEN + int(rng.integers(8, n - 16))
+        else:
+            # Keep a drop inside the frame's data
+            at = starts[frame] + MARKER_LEN + int(rng.integers(8, frame_n[frame] - 16 - abs(amount)))
         slip_at[frame] = (kind, amount)
         for c in range(2):
             if kind == "both" or kind == "ab"[c]:
@@ -207,6 +279,10 @@ def build(p, seed, out_dir, s):
                     noise = channel.quantise(channel.awgn(channel.modulate(rng.integers(0, 2, amount)), p["ebn0"],
                                                           RATE, rng), p["q_scale"])
                 per_channel[c].append((at, amount, noise))
+    # Zero symbols in front of a marker on both channels, so that it comes late
+    for frame, amount in p["late"]:
+        for c in range(2):
+            per_channel[c].append((starts[frame], amount, np.zeros(amount, dtype=np.int64)))
     for c in range(2):
         streams[c].apply_slips(per_channel[c])
 
@@ -218,6 +294,18 @@ def build(p, seed, out_dir, s):
             stream.pos = np.concatenate([stream.pos, np.full(extra, -1)])
             stream.sym = np.concatenate([stream.sym, rng.integers(-8, 8, extra)])
             stream.erased = np.concatenate([stream.erased, np.zeros(extra, dtype=bool)])
+
+    # Receive configuration changes, at the channel A symbol in the middle of the frame's data
+    changes = []
+    for frame, slot in p["changes"]:
+        at = streams[0].index_of(starts[frame] + MARKER_LEN + frame_n[frame] // 2)
+        changes.append((at, slot))
+
+    if p["model"] == "stream":
+        records = stream_records(p, streams, starts, frames, slots, slot_n, changes)
+        info = {"n": n, "w": w, "starts": starts, "streams": streams, "length": length, "changes": changes,
+                "slots": slots, "slot_n": slot_n, "s": s}
+        return records, info
 
     # Expected records from the synchronizer rules
     weights = p["weights"]
@@ -322,8 +410,126 @@ def build(p, seed, out_dir, s):
             frame_flywheel[f] = not good
             frame_correct[f] = list(correct)
 
-    info = {"n": n, "w": w, "starts": starts, "streams": streams, "length": length}
+    info = {"n": n, "w": w, "starts": starts, "streams": streams, "length": length, "changes": changes,
+            "slots": slots, "slot_n": slot_n, "s": s}
+    for record in records:
+        record.update(slot=p["slot"], generation=p["generation"], n=n)
     return records, info
+
+
+def stream_records(p, streams, starts, frames, slots, slot_n, changes):
+    """Expected records from the synchronizer rules, followed along the received stream.
+
+    Used for cases whose channels carry the same symbol positions (slips, late markers and inversions on both
+    channels), so that the combined stream is indexed like either channel. Every marker that was sent and not
+    dropped is a hit wherever it lies, its sign is the polarity of the stream at its first symbol, and nothing
+    else is a hit. Expected positions, windows and frame lengths are counted in received symbols.
+    """
+    if not np.array_equal(streams[0].pos, streams[1].pos):
+        sys.exit("the stream model needs both channels at the same positions")
+    if p["reset_frame"] is not None or p["trials"] or p["invert_from"][0] != p["invert_from"][1] or p["tie_a"]:
+        sys.exit("the stream model does not follow resets, trials, one-channel inversions or ties")
+    base_polarity = p["invert_from"][0] == 0
+    if p["invert_from"][0] not in (None, 0):
+        sys.exit("the stream model takes inversions from a marker (invert_at)")
+
+    def polarity_at(frame):
+        return base_polarity != (sum(1 for f in p["invert_at"] if f <= frame) % 2 == 1)
+
+    # Markers present in the received stream, up to the last one the legacy model decides (marker `frames`)
+    hits = []
+    for f in range(frames + 1):
+        if f in p["bad_markers"]:
+            continue
+        hits.append((streams[0].index_of(starts[f]), polarity_at(f), f))
+    limit = streams[0].index_of(starts[frames])
+    fly_max = max(p["fly_max"], 1)
+    decisions = []
+
+    def active(window_end):
+        # Slot latched by a decision made at the end of the window (in marker start positions)
+        at = window_end + MARKER_LEN + DECISION_LAG
+        decisions.append(at)
+        slot = p["slot"]
+        for change_at, new_slot in changes:
+            if change_at <= at:
+                slot = new_slot
+        return slot
+
+    def capture(start, slot, polarity, flywheel, frame):
+        return {"start": start, "slot": slot, "generation": slots[slot][1], "n": slot_n[slot],
+                "inverted": polarity, "flywheel": flywheel, "frame": frame}
+
+    def combined(index, count, inverted):
+        a = streams[0].sym[index:index + count]
+        b = streams[1].sym[index:index + count]
+        value = channel.combine(a, b, p["weights"][0], p["weights"][1], streams[0].erased[index:index + count],
+                                streams[1].erased[index:index + count], bool(p["enable"][0]),
+                                bool(p["enable"][1]))
+        return [int(v) for v in (-value if inverted else value)]
+
+    records = []
+
+    def close(frame, slip):
+        # An early marker leaves N + d symbols and -d erasures, a late one or a miss the first N symbols
+        count = frame["n"] + min(slip, 0)
+        content = combined(frame["start"], count, frame["inverted"]) + [0] * (frame["n"] - count)
+        records.append({"loss": 0, "frame": frame["frame"], "inverted": int(frame["inverted"]),
+                        "flywheel": int(frame["flywheel"]), "slip": slip, "content": content,
+                        "slot": frame["slot"], "generation": frame["generation"], "n": frame["n"]})
+
+    state = "search"
+    search_from = 0
+    misses = 0
+    polarity = base_polarity
+    current = None
+    while True:
+        if state == "search":
+            # The first hit at or after the restart; its window holds no other marker
+            found = [hit for hit in hits if hit[0] >= search_from]
+            if not found or found[0][0] > limit:
+                break
+            start, polarity, f = found[0]
+            current = capture(start + MARKER_LEN, active(start + 8), polarity, False, f)
+            state = "verify"
+            continue
+        expected = current["start"] + current["n"]
+        if expected > limit + 8:
+            break
+        found = [hit for hit in hits if abs(hit[0] - expected) <= 8]
+        if found:
+            start, polarity, f = found[0]
+            close(current, start - expected)
+            current = capture(start + MARKER_LEN, active(expected + 8), polarity, False, f)
+            state = "lock"
+            misses = 0
+        elif state == "verify":
+            close(current, 0)
+            current = None
+            state = "search"
+            search_from = expected + 9
+        else:
+            misses += 1
+            close(current, 0)
+            slot = active(expected + 8)
+            if misses >= fly_max:
+                records.append({"loss": 1, "frame": current["frame"] + 1, "slot": slot,
+                                "generation": slots[slot][1], "n": 0})
+                current = None
+                state = "search"
+                misses = 0
+                search_from = expected + 9
+            else:
+                current = capture(expected + MARKER_LEN, slot, polarity, True, current["frame"] + 1)
+                state = "flywheel"
+
+    # Keep every configuration change clear of the decisions
+    for change_at, _ in changes:
+        for at in decisions:
+            if abs(change_at - at) < CHANGE_MARGIN:
+                sys.exit("configuration change at pair %d is within %d pairs of a decision at %d"
+                         % (change_at, CHANGE_MARGIN, at))
+    return records
 
 
 def write_case(name, p, records, info, out_dir, rng):
@@ -360,28 +566,35 @@ def write_case(name, p, records, info, out_dir, rng):
         ("thr_acq", p["thr_acq"]), ("thr_track", p["thr_track"]), ("thr_chan", p["thr_chan"]),
         ("fly_max", p["fly_max"]), ("enable", p["enable"][0] | (p["enable"][1] << 1)),
         ("weight_a", p["weights"][0]), ("weight_b", p["weights"][1]), ("slot", p["slot"]),
-        ("generation", p["generation"]), ("consumer_delay", p["consumer_delay"]),
+        ("generation", info["slots"][p["slot"]][1]), ("consumer_delay", p["consumer_delay"]),
         ("consumer_jitter", p["consumer_jitter"]), ("reset_at", reset_at), ("trials", p["trials"]),
         ("pause", p["pause"]),
         ("parity_record", 0xFFFFFFFF if p["parity"] is None else p["parity"][0]),
         ("parity_word", 0 if p["parity"] is None else p["parity"][1]),
         ("records", len(records)), ("symbols", len(streams[0].sym)),
     ]
+    # Receive configuration changes: after change_at accepted pairs, rx_enable low, the receive slot with its
+    # generation, N and W changed, rx_enable high again
+    for at, slot in info["changes"]:
+        n_slot = info["slot_n"][slot]
+        cfg += [("change_at", at), ("change_slot", slot), ("change_gen", info["slots"][slot][1]),
+                ("change_n", n_slot), ("change_w", n_slot // info["s"])]
     with open(os.path.join(out_dir, "cfg.txt"), "w") as handle:
         for key, value in cfg:
             handle.write("%s %x\n" % (key, value))
 
-    # Expected records: kind, frame, checked, inverted, flywheel, slip known, slip, then N LLRs if checked
+    # Expected records: kind, frame, checked, inverted, flywheel, slip known, slip, slot, generation, N, then N
+    # LLRs if checked
     with open(os.path.join(out_dir, "expect.txt"), "w") as handle:
         for record in records:
             if record["loss"]:
-                handle.write("L %x 0 0 0 0 0\n" % record["frame"])
+                handle.write("L %x 0 0 0 0 0 %x %x 0\n" % (record["frame"], record["slot"], record["generation"]))
                 continue
             checked = record["content"] is not None
             slip = record["slip"]
             fields = (record["frame"], int(checked), record["inverted"], record["flywheel"], int(slip is not None),
-                      (slip or 0) & 0xFFFF)
-            handle.write("F %x %x %x %x %x %x\n" % fields)
+                      (slip or 0) & 0xFFFF, record["slot"], record["generation"], record["n"])
+            handle.write("F %x %x %x %x %x %x %x %x %x\n" % fields)
             if checked:
                 handle.write(" ".join("%02x" % (v & 0x3F) for v in record["content"]) + "\n")
 
@@ -393,12 +606,18 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--ebn0", type=float, help="override the case's Eb/N0 in dB")
+    parser.add_argument("--model", choices=["legacy", "stream"],
+                        help="override the case's expected-record model, to compare the two")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed + 7919)
     params = case_params(args.case, rng)
     if args.ebn0 is not None:
         params["ebn0"] = args.ebn0
+    if args.model is not None:
+        # Keep the case's own stream, so the models see the same symbols
+        params["draw"] = params["model"]
+        params["model"] = args.model
     print("gen_frames: case %s build %s seed %d" % (args.case, args.build, args.seed), flush=True)
     records, info = build(params, args.seed, args.out, BUILDS[args.build])
     write_case(args.case, params, records, info, args.out, rng)

@@ -88,6 +88,15 @@ module rsc_rx_tb
   bit paused;
   int unsigned pause_checks;
 
+  // Receive configuration changes: after change_at[i] accepted pairs the receive path is disabled, the
+  // receive slot with its generation, N and W is changed and the path is enabled again
+  int unsigned change_at[$];
+  int unsigned change_slot[$];
+  int unsigned change_gen[$];
+  int unsigned change_n[$];
+  int unsigned change_w[$];
+  int unsigned changes_done;
+
   // Source streams, idle cycles and symbols
   int unsigned src_gap[NUM_CH][$];
   logic [6:0] src_sym[NUM_CH][$];
@@ -102,6 +111,9 @@ module rsc_rx_tb
   bit exp_flywheel[$];
   bit exp_slip_known[$];
   int exp_slip[$];
+  int unsigned exp_slot[$];
+  int unsigned exp_gen[$];
+  int unsigned exp_n[$];
   llr_t exp_content[$][$];
 
   // Results
@@ -150,6 +162,9 @@ module rsc_rx_tb
     int unsigned known;
     int unsigned slip;
     int unsigned v;
+    int unsigned rslot;
+    int unsigned rgen;
+    int unsigned rn;
     llr_t content[$];
 
     fd = $fopen({out_dir, "/cfg.txt"}, "r");
@@ -182,6 +197,17 @@ module rsc_rx_tb
         "pause": p_pause = value;
         "parity_record": p_parity_record = value;
         "parity_word": p_parity_word = value;
+        "change_at": begin
+          change_at.push_back(value);
+          change_slot.push_back(0);
+          change_gen.push_back(0);
+          change_n.push_back(0);
+          change_w.push_back(0);
+        end
+        "change_slot": change_slot[change_slot.size()-1] = value;
+        "change_gen": change_gen[change_gen.size()-1] = value;
+        "change_n": change_n[change_n.size()-1] = value;
+        "change_w": change_w[change_w.size()-1] = value;
         default: $fatal(1, "unknown key %s in cfg.txt", key);
       endcase
     end
@@ -191,6 +217,12 @@ module rsc_rx_tb
     cfg.rx_n = N_W'(p_n);
     cfg.rx_w = W_W'(p_w);
     if (p_w * S != p_n) $fatal(1, "frame length %0d is not a multiple of S = %0d", p_n, S);
+    for (int i = 0; i < change_at.size(); i++) begin
+      if (change_w[i] * S != change_n[i])
+        $fatal(1, "frame length %0d is not a multiple of S = %0d", change_n[i], S);
+      $display("rsc_rx_tb: after %0d pairs, receive slot %0d generation %0d N = %0d W = %0d",
+               change_at[i], change_slot[i], change_gen[i], change_n[i], change_w[i]);
+    end
 
     for (int c = 0; c < NUM_CH; c++) begin
       fd = $fopen({out_dir, c == CH_A ? "/chan_a.txt" : "/chan_b.txt"}, "r");
@@ -211,11 +243,13 @@ module rsc_rx_tb
     while (!$feof(
         fd
     )) begin
-      code = $fscanf(fd, "%s %h %h %h %h %h %h\n", kind, f, chk, inv, fly, known, slip);
-      if (code != 7) break;
+      code = $fscanf(
+          fd, "%s %h %h %h %h %h %h %h %h %h\n", kind, f, chk, inv, fly, known, slip, rslot, rgen, rn
+      );
+      if (code != 10) break;
       content.delete();
       if (kind == "F" && chk != 0) begin
-        for (int i = 0; i < p_n; i++) begin
+        for (int i = 0; i < rn; i++) begin
           code = $fscanf(fd, "%h", v);
           content.push_back(llr_t'(v));
         end
@@ -227,6 +261,9 @@ module rsc_rx_tb
       exp_flywheel.push_back(fly != 0);
       exp_slip_known.push_back(known != 0);
       exp_slip.push_back(int'(signed'(16'(slip))));
+      exp_slot.push_back(rslot);
+      exp_gen.push_back(rgen);
+      exp_n.push_back(rn);
       exp_content.push_back(content);
       matched.push_back(1'b0);
       loss_before.push_back(1'b0);
@@ -269,11 +306,29 @@ module rsc_rx_tb
 
   // Compare one record of the design against the expected list
   function automatic bit same_content(int unsigned idx, const ref llr_t got[$]);
-    if (!exp_checked[idx]) return 1'b0;
-    for (int i = 0; i < p_n; i++) begin
+    if (!exp_checked[idx] || got.size() != exp_content[idx].size()) return 1'b0;
+    for (int i = 0; i < exp_content[idx].size(); i++) begin
       if (got[i] !== exp_content[idx][i]) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // Check the slot and generation of the head record before its frame is read
+  function automatic void check_fields(frame_rec_t rec);
+    int unsigned idx;
+    idx = received;
+    if (p_trials != 0 || idx >= exp_loss.size() || rec.loss != exp_loss[idx]) return;
+    if (int'(rec.slot) != exp_slot[idx] || int'(rec.generation) != exp_gen[idx]) begin
+      fail($sformatf(
+           "record %0d: slot %0d generation %0d, expected %0d %0d (frame %0d)",
+           idx,
+           rec.slot,
+           rec.generation,
+           exp_slot[idx],
+           exp_gen[idx],
+           exp_frame[idx]
+           ));
+    end
   endfunction
 
   function automatic void check_record(frame_rec_t rec, const ref llr_t got[$]);
@@ -310,9 +365,6 @@ module rsc_rx_tb
            ));
       return;
     end
-    if (rec.slot != cfg.rx_slot || rec.generation != cfg.rx_generation) begin
-      fail($sformatf("record %0d: slot %0d generation %0d", idx, rec.slot, rec.generation));
-    end
     if (rec.loss) return;
     if (rec.inverted != exp_inverted[idx] || rec.flywheel != exp_flywheel[idx]) begin
       fail($sformatf(
@@ -327,8 +379,18 @@ module rsc_rx_tb
     if (exp_slip_known[idx] && int'(slip) != exp_slip[idx]) begin
       fail($sformatf("frame %0d: slip %0d, expected %0d", exp_frame[idx], slip, exp_slip[idx]));
     end
+    if (exp_checked[idx] && got.size() != exp_n[idx]) begin
+      fail($sformatf(
+           "frame %0d: read as %0d symbols (N of slot %0d generation %0d), expected %0d",
+           exp_frame[idx],
+           got.size(),
+           rec.slot,
+           rec.generation,
+           exp_n[idx]
+           ));
+    end
     if (exp_checked[idx]) begin
-      for (int i = 0; i < p_n; i++) begin
+      for (int i = 0; i < exp_n[idx] && i < got.size(); i++) begin
         if (got[i] !== exp_content[idx][i]) begin
           fail($sformatf(
                "frame %0d symbol %0d: LLR %0d, expected %0d",
@@ -406,23 +468,23 @@ module rsc_rx_tb
   endfunction
 
   // Read every offset of the head frame once, one per clock through the only port
-  task automatic read_one_port(bit corrupted, ref llr_t got[$]);
-    for (int j = 0; j <= p_w + 1 && rst_n; j++) begin
+  task automatic read_one_port(bit corrupted, int unsigned w, ref llr_t got[$]);
+    for (int j = 0; j <= w + 1 && rst_n; j++) begin
       if (j > 1) begin
         if (!rd.rd_valid[0]) fail("read data not valid two clocks after the request");
         expect_parity(corrupted, 0, j - 2);
-        for (int t = 0; t < S; t++) got[t*p_w+j-2] = rd.rd_llr[0][t];
+        for (int t = 0; t < S; t++) got[t*w+j-2] = rd.rd_llr[0][t];
       end
-      rd.rd_en[0] = (j < p_w);
+      rd.rd_en[0] = (j < w);
       rd.rd_offset[0] = W_W'(j);
-      if (j <= p_w) @(negedge clk);
+      if (j <= w) @(negedge clk);
     end
     rd.rd_en = '0;
   endtask
 
   // Read every offset of the head frame once through both ports: clocks with both ports in
   // order or swapped, with port A or port B alone, and idle clocks
-  task automatic read_two_ports(bit corrupted, ref llr_t got[$]);
+  task automatic read_two_ports(bit corrupted, int unsigned w, ref llr_t got[$]);
     localparam int unsigned LATENCY = 2;
     localparam int unsigned PORT_B = STEPS - 1;
     logic [STEPS-1:0] used[$];
@@ -434,7 +496,7 @@ module rsc_rx_tb
     int unsigned offset;
     next = 0;
     in_flight = 0;
-    while ((next < p_w || in_flight > 0) && rst_n) begin
+    while ((next < w || in_flight > 0) && rst_n) begin
       // Check the clock issued two clocks ago
       if (used.size() == LATENCY) begin
         use_port = used.pop_front();
@@ -447,7 +509,7 @@ module rsc_rx_tb
             offset = int'(at[p]);
             in_flight--;
             expect_parity(corrupted, p, offset);
-            for (int t = 0; t < S; t++) got[t*p_w+offset] = rd.rd_llr[p][t];
+            for (int t = 0; t < S; t++) got[t*w+offset] = rd.rd_llr[p][t];
           end else if (rd.rd_parity_err[p] !== 1'b0) begin
             fail($sformatf("port %0d parity error without a read", p));
           end
@@ -457,14 +519,14 @@ module rsc_rx_tb
       // Issue the next clock
       use_port = '0;
       at = '0;
-      if (next < p_w) begin
+      if (next < w) begin
         case ($urandom_range(
             5
         ))
           0: begin
             use_port[PORT_B] = 1'b1;
             at[PORT_B] = W_W'(next);
-            use_port[0] = next + 1 < p_w;
+            use_port[0] = next + 1 < w;
             at[0] = W_W'(next + 1);
           end
           1: begin
@@ -479,7 +541,7 @@ module rsc_rx_tb
           default: begin
             use_port[0] = 1'b1;
             at[0] = W_W'(next);
-            use_port[PORT_B] = next + 1 < p_w;
+            use_port[PORT_B] = next + 1 < w;
             at[PORT_B] = W_W'(next + 1);
           end
         endcase
@@ -499,6 +561,27 @@ module rsc_rx_tb
     rd.rd_en = '0;
   endtask
 
+  // N and W to read a frame with: the N of the expected frame record (its own slot copy, which a
+  // record naming another slot fails in check_fields), else the copy of the slot and generation that
+  // the record names, else the initial N
+  function automatic void frame_length(frame_rec_t rec, output int unsigned n, output int unsigned w);
+    int unsigned idx;
+    idx = received;
+    n = p_n;
+    w = p_w;
+    if (p_trials == 0 && idx < exp_loss.size() && !exp_loss[idx]) begin
+      n = exp_n[idx];
+      w = n / S;
+      return;
+    end
+    for (int i = 0; i < change_at.size(); i++) begin
+      if (int'(rec.slot) == change_slot[i] && int'(rec.generation) == change_gen[i]) begin
+        n = change_n[i];
+        w = change_w[i];
+      end
+    end
+  endfunction
+
   // Decoder-side consumer: wait, read the whole head frame, release it
   task automatic consume();
     frame_rec_t rec;
@@ -506,6 +589,8 @@ module rsc_rx_tb
     int unsigned wait_cycles;
     logic signed [15:0] slip;
     bit corrupted;
+    int unsigned rec_n;
+    int unsigned rec_w;
     forever begin
       @(negedge clk);
       if (!rst_n || !rd.rec_valid) continue;
@@ -513,8 +598,11 @@ module rsc_rx_tb
       wait_cycles = p_delay + (p_jitter != 0 ? $urandom_range(p_jitter) : 0);
       for (int i = 0; i < wait_cycles && rst_n; i++) @(negedge clk);
       if (!rst_n) continue;
+      // Read the frame with the N and W of its slot copy
+      if (!resetting && armed) check_fields(rec);
+      frame_length(rec, rec_n, rec_w);
       got.delete();
-      for (int i = 0; i < p_n; i++) got.push_back('0);
+      for (int i = 0; i < rec_n; i++) got.push_back('0);
 
       // Corrupt the parity of the chosen frame before it is read
       corrupted = !rec.loss && !resetting && armed && received == p_parity_record;
@@ -525,8 +613,8 @@ module rsc_rx_tb
       end
 
       if (!rec.loss) begin
-        if (STEPS > 1) read_two_ports(corrupted, got);
-        else read_one_port(corrupted, got);
+        if (STEPS > 1) read_two_ports(corrupted, rec_w, got);
+        else read_one_port(corrupted, rec_w, got);
       end
       if (!rst_n) continue;
       rd.rec_pop = 1'b1;
@@ -557,6 +645,29 @@ module rsc_rx_tb
     resetting = 1'b0;
     received = 0;
     armed = 1'b1;
+  endtask
+
+  // Change the receive configuration at the given points of the stream, with the receive path
+  // disabled around the change (RX_SLOT is written only while RX_ENABLE is 0)
+  task automatic cfg_changes();
+    for (int i = 0; i < change_at.size(); i++) begin
+      wait (sent[CH_A] >= change_at[i]);
+      if (sent[CH_A] != change_at[i])
+        fail($sformatf("change %0d: at %0d pairs, expected %0d", i, sent[CH_A], change_at[i]));
+      cfg.rx_enable = 1'b0;
+      paused = 1'b1;
+      repeat (10) @(negedge clk);
+      $display("[%0t] after %0d pairs: receive slot %0d generation %0d N = %0d W = %0d", $time,
+               sent[CH_A], change_slot[i], change_gen[i], change_n[i], change_w[i]);
+      cfg.rx_slot = SLOT_W'(change_slot[i]);
+      cfg.rx_generation = GEN_W'(change_gen[i]);
+      cfg.rx_n = N_W'(change_n[i]);
+      cfg.rx_w = W_W'(change_w[i]);
+      repeat (10) @(negedge clk);
+      paused = 1'b0;
+      cfg.rx_enable = 1'b1;
+      changes_done++;
+    end
   endtask
 
   // Take the receive path down for a while: first the enable, then the slot
@@ -682,6 +793,7 @@ module rsc_rx_tb
     overflow_events = 0;
     holding_q = 1'b0;
     parity_reads = 0;
+    changes_done = 0;
     load_case();
     armed = (p_reset_at == 32'hFFFF_FFFF);
     max_cycles = p_symbols * 6 + (p_delay + p_jitter + p_n) * (exp_loss.size() + 4) + 100000;
@@ -692,6 +804,7 @@ module rsc_rx_tb
       consume();
       if (p_reset_at != 32'hFFFF_FFFF) mid_reset();
       if (p_pause != 0) pauses();
+      if (change_at.size() != 0) cfg_changes();
     join_none
 
     repeat (RESET_CYCLES) @(negedge clk);
@@ -729,6 +842,9 @@ module rsc_rx_tb
     if (p_delay >= 1000 && ev_count[6] == 0) fail("the store never applied back-pressure");
     if (p_jitter != 0 && straddle_cycles == 0) fail("no marker straddled a buffer swap");
     if (p_pause != 0 && pause_checks == 0) fail("the receive path was never disabled");
+    if (changes_done != change_at.size())
+      fail($sformatf("%0d of %0d receive configuration changes applied", changes_done,
+                     change_at.size()));
     if (p_parity_record != 32'hFFFF_FFFF && parity_reads != 2)
       fail($sformatf("%0d reads with a parity error, expected 2", parity_reads));
     if (overflow_events != exp_overflow_events)
