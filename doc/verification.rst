@@ -49,7 +49,10 @@ Testbench               What it covers
                         priors against the puncture pattern, the step counts, the flush, the ``E_o2i`` and decision
                         writes
 ``rsc_rx_tb``           ingress, synchronizer and LLR store: acquisition, inversion, stalls, slips on one or both
-                        channels, loss, back-pressure, the buffer swap and the slip recovery trials
+                        channels, loss, back-pressure, the buffer swap, receive slot changes mid-frame and the slip
+                        recovery trials
+``rsc_sync_fsm_tb``     the synchronizer state machine on driven correlation: the boundary events of marker decisions
+                        around a change of ``N`` and of slips
 ``rsc_ram_tb``          the RAM wrapper on every macro mapping: masked writes, reads, parity errors from flipped bits
                         and reset, and at two steps a clock the dual-port mappings with traffic on both ports
 ``rsc_ctrl_tb``         job engine and AXI manager with stub units: rings, descriptor checks, aborts, AXI errors on
@@ -327,6 +330,33 @@ Test                            What it checks
                                 completions carry the ``flywheel`` flag of each frame, the loss record completes
                                 SYNC_LOST after the frame before it, and ``STAT_FLYWHEEL``, ``STAT_LOSSES`` and the
                                 ``SYNC_LOSS`` interrupt follow the misses
+``top_early_flywheel``          After two frames a marker is missing, and the marker that closes the flywheel frame comes
+                                five symbols early (K = 128, channel A alone at magnitude 12, ``ACQUIRE`` 400, ``TRACK``
+                                250, ``MISSES`` 3). That frame must complete with offset -5 and the ``flywheel`` flag,
+                                and decode as the model decodes its symbols with the last five erased. The vectors come
+                                from ``dv/tb/rsc_tb_sync_vectors.py``, which refuses a draw in which a window that must
+                                miss, or a search span, reaches its threshold. Every completion's sync fields and status
+                                and the statistics counters are checked
+``top_early_invert``            A frame five symbols short is closed by an inverted marker, and the stream stays inverted
+                                from that marker on. The short frame must complete with ``inverted`` 0 and offset -5, the
+                                frames behind the marker with ``inverted`` 1, and the monitor checks that each frame's
+                                LLRs were stored with its own polarity
+``top_slot_change_long``,       Slot 0 (K = 288, N = 584) is the receive slot in lock. Halfway through a frame
+``top_slot_change_short``       ``CTRL.RX_ENABLE`` is cleared, ``RX_SLOT`` is set to slot 1 (K = 300, N = 608, or K =
+                                276, N = 560, fewer symbols than the frame already holds) and the path is enabled again,
+                                and the frame ends three symbols short. The frame must decode on slot 0 with offset -3,
+                                as the model decodes it with its last three symbols erased, and the frame behind the
+                                marker must be captured on slot 1 and decode there, with no DESC_ERR and no error log
+                                entry
+``top_late_loss``               With ``MISSES`` 1, the marker after a frame in lock comes 9, 12, 16, 20 and 21 zero
+                                symbols late, one trial each with a reset between them, so the window misses it and
+                                search takes it. The completions must be that frame, SYNC_LOST and the frame behind the
+                                late marker, and ``STAT_LOSSES``, ``STAT_SYNC_LOST`` and ``IRQ_STATUS.SYNC_LOSS`` must
+                                show one loss
+``top_slip_loss``               With ``MISSES`` 3, the stream gains 9, 12, 16, 20 or 21 symbols inside a frame, so every
+                                later marker is late. The completions must be that frame, two frames captured in
+                                flywheel with the flag set, SYNC_LOST at the third miss and the frames behind the marker
+                                that search takes, with ``STAT_FLYWHEEL`` 2 and ``STAT_LOSSES`` 1
 ``top_status_priority``         An abort during the descriptor read of a descriptor that fails its checks gives DESC_ERR
                                 (the same abort of a good descriptor gives ABORTED), and an abort written after the error
                                 response to an ENCODE data read or a DECODE data write gives BUS_ERR
@@ -1002,8 +1032,12 @@ slot commit as a job latches or uses its slot   Configuration slots,      ``top_
                                                 Job start                 ``top_map_alg_switch``
 slot commit after capture, before the check     Concurrent requests       ``top_desc_err_gen``, ``ctrl_jobs``,
                                                                           ``regfile_slot``, ``top_map_alg_switch``
-commit of the receive slot mid-frame            Concurrent requests       ``top_rx_slot_commit``
-``RX_SLOT`` changed mid-frame                   Concurrent requests       ``top_slot_crc_alternate``
+commit of the receive slot mid-frame            Concurrent requests       ``top_rx_slot_commit``, ``rx_fsm_commit``
+``RX_SLOT`` changed mid-frame                   Concurrent requests       ``top_slot_crc_alternate``,
+                                                                          ``top_slot_change_long``,
+                                                                          ``top_slot_change_short``,
+                                                                          ``rx_slot_change_long``,
+                                                                          ``rx_slot_change_short``
 receive settings written while receiving        Register access           ``regfile_access``, ``top_reg_reset``
 ``TABLE_COMMIT`` while a job runs               Edge tables               ``regfile_trellis``, ``top_table_commit``,
                                                                           ``top_table_commit_decode``

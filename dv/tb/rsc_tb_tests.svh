@@ -1428,6 +1428,7 @@ endtask
 `include "rsc_tb_iface_tests.svh"
 `include "rsc_tb_map_tests.svh"
 `include "rsc_tb_steps_tests.svh"
+`include "rsc_tb_sync_tests.svh"
 
 // Call each test from its own class method. Verilator inlines a module task into its caller but keeps a class
 // method as a C++ function of its own, so the tests do not all land in the function of the main initial block.
@@ -1619,6 +1620,30 @@ class test_runner;
   task run_steps_throughput();
     test_steps_throughput();
   endtask
+
+  task run_early_flywheel();
+    test_early_flywheel();
+  endtask
+
+  task run_early_invert();
+    test_early_invert();
+  endtask
+
+  task run_slot_change_long();
+    test_slot_change_long();
+  endtask
+
+  task run_slot_change_short();
+    test_slot_change_short();
+  endtask
+
+  task run_late_loss();
+    test_late_loss();
+  endtask
+
+  task run_slip_loss();
+    test_slip_loss();
+  endtask
 endclass
 
 task automatic run_test(string name);
@@ -1672,6 +1697,12 @@ task automatic run_test(string name);
     "stat_counters": runner.run_stat_counters();
     "steps_recovery": runner.run_steps_recovery();
     "steps_throughput": runner.run_steps_throughput();
+    "early_flywheel": runner.run_early_flywheel();
+    "early_invert": runner.run_early_invert();
+    "slot_change_long": runner.run_slot_change_long();
+    "slot_change_short": runner.run_slot_change_short();
+    "late_loss": runner.run_late_loss();
+    "slip_loss": runner.run_slip_loss();
     default: fail($sformatf("unknown test %s", name));
   endcase
   check_map_jobs();
