@@ -38,3 +38,4 @@ dv/cover/rsc_outer_gearbox_cov.sv
 dv/cover/rsc_outer_reader_cov.sv
 dv/cover/rsc_siso_engine_cov.sv
 dv/cover/rsc_sync_fsm_cov.sv
+dv/cover/rsc_sync_writer_cov.sv
