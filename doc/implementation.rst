@@ -92,10 +92,10 @@ TOP_PARAMS="STEPS=2"`` maps the SOVA engine at two steps a clock, as the first s
 the units of ``rsc_top``.
 
 Both builds meet timing with no failing path. The small build (``make synth BUILD=small``) has 5.100 ns of worst setup
-slack, 509,772 cells and 22 macros. Its closest paths run from the LLR store macros into the store's read registers, and
+slack, 509,859 cells and 22 macros. Its closest paths run from the LLR store macros into the store's read registers, and
 its loops have 7.984 ns (add-compare-select), 9.545 ns and 10.380 ns (reliability update and hard decisions) and 7.729
 ns (max-log-MAP recursions). The large build at two steps a clock (``make synth BUILD=large``) has 2.634 ns of worst
-setup slack, 4,287,414 cells and 50 macros. Its closest path is in the max-log-MAP engine, from the engine's registered
+setup slack, 4,285,935 cells and 50 macros. Its closest path is in the max-log-MAP engine, from the engine's registered
 trellis memory (``nu``) into the forward recursion's metrics, through 73 levels of logic. The SOVA engine has 5.974 ns
 on the radix-4 add-compare-select loop of its metric manager (52 levels), 7.082 ns and 8.487 ns into the reliability
 update and the hard decisions, and 9.617 ns into the output calculation. In the rest of the build the closest paths run
@@ -212,8 +212,8 @@ rows of these buffers give one of the two.
      - 4,157
      - 0.06
    * - max-log-MAP engine, one of S
-     - 71,221
-     - 1.38
+     - 71,190
+     - 1.37
      - 186,222
      - 2.80
    * - recursion, backward form (acquisition and backward pass), each
@@ -232,7 +232,7 @@ rows of these buffers give one of the two.
      - 18,063
      - 0.23
    * - window bank, each
-     - 3,639
+     - 3,629
      - 0.10
      - 1,588
      - 0.05
@@ -252,17 +252,17 @@ rows of these buffers give one of the two.
      - 2,852
      - 0.06
    * - decoder, all engines
-     - 426,499
-     - 6.63
-     - 4,196,099
+     - 425,998
+     - 6.62
+     - 4,196,201
      - 54.51
    * - receive path
-     - 24,592
-     - 0.39
-     - 28,249
-     - 0.47
+     - 25,196
+     - 0.40
+     - 28,694
+     - 0.48
    * - job engine
-     - 14,545
+     - 14,531
      - 0.27
      - 14,524
      - 0.27
@@ -272,20 +272,20 @@ rows of these buffers give one of the two.
      - 2,008
      - 0.04
    * - register file
-     - 29,507
+     - 29,505
      - 0.53
-     - 33,860
-     - 0.63
+     - 31,780
+     - 0.64
    * - encoder
      - 12,621
      - 0.20
-     - 12,674
+     - 12,728
      - 0.20
    * - whole design
-     - 509,772
+     - 509,859
      - 8.06
-     - 4,287,414
-     - 56.13
+     - 4,285,935
+     - 56.14
    * - SRAM macros
      - 22
      - 2.93
@@ -293,7 +293,7 @@ rows of these buffers give one of the two.
      - 5.93
 
 At two steps a clock the SOVA engine grows from 129,052 to 325,854 cells, most of it in the reliability update
-(253,335 cells), whose exchange applies two updates a clock. The max-log-MAP engine grows from 71,221 to 186,222 cells,
+(253,335 cells), whose exchange applies two updates a clock. The max-log-MAP engine grows from 71,190 to 186,222 cells,
 most of it in its three recursions. The large build at one step a clock, with both engines, had 1,739,648 cells
 (28.16 mm^2) and 66 macros (3.82 mm^2) on commit 1566027. At two steps its frame and extrinsic banks are 32 dual-port
 macros in place of 48 single-port ones, beside the 16 macros of the decision memory and the 2 of the encoder.
@@ -770,16 +770,16 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - ``make pnr DESIGN=rsc_ingress_pnr``
      - 4096e81
    * - rsc_frame_sync_pnr
-     - 28,169
+     - 28,901
      - 0
-     - 443,307
-     - 1.386
-     - 34 %
-     - 4.027
-     - 0.656
-     - 7.201
-     - 0.116
-     - 29,532 of 29,532
+     - 458,011
+     - 1.425
+     - 35 %
+     - 3.686
+     - 0.571
+     - 7.205
+     - 0.095
+     - 30,503 of 30,503
      - 0
      - pass
      - ``make pnr DESIGN=rsc_frame_sync_pnr``
@@ -1159,7 +1159,8 @@ Every test is run and reported, and the target fails when any of them fails.
 
 A test is stopped after ``GATE_TEST_SECONDS`` (3600 s unless you set it). The compile is held to 8 GB of virtual
 memory per process (``GATE_SIM_MEMORY_KB``) and three compiler jobs (``GATE_SIM_JOBS``). The figures below were
-measured by ``make gate-sim`` of this tree on the netlist of ``make synth BUILD=small``, on a loaded 8-core machine.
+measured by ``make gate-sim`` of this tree on the netlist of ``make synth BUILD=small``, on a loaded 8-core machine. The time of ``syn/gate.tcl`` was not
+recorded in that run.
 Both tests pass, each in the same cycle count as in RTL simulation. The large build's netlist was not simulated,
 because its split synthesis leaves three netlists and its compile is expected to need more than the 8 GB limit (see
 Known issues).
@@ -1172,20 +1173,16 @@ Known issues).
      - Time
      - Peak memory
      - Cycles
-   * - ``syn/gate.tcl``
-     - 3 min 25 s
-     - 2.8 GB
-     -
    * - Verilator compile
-     - 17 min 5 s
+     - 54 min 6 s, of which about 30 min held stopped while CI compiled
      - 6.6 GB
      -
    * - ``top_desc_err``
-     - 18 s
+     - 36 s
      -
      - 4,518
    * - ``top_decode_single``
-     - 104 s
+     - 113 s
      -
      - 18,065
 

@@ -226,15 +226,14 @@ Implementation and sign-off
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
-   * - CI misses its half hour, and its last run failed by a compile time-out.
-     - ``bash .ci/run`` took 46 min 36 s on 8 cores beside two layouts, at a load average of up to 41, with
-       146 minutes of user CPU time. The coverage build of the large build's top-level testbench at ``STEPS`` = 2
-       passed the 30-minute compile limit of ``scripts/run_tests.py``, so its 150 top-level tests failed with
-       ``compile timed out`` and ``make coverage`` failed on their missing data. Lint, elab, formal, mutants, the
-       small build's 176 tests (one listed known failure) and the large build's other 140 tests passed. That run was
-       on the tree before the QPP generator's and the other layouts at two steps a clock were documented, whose
-       differences are in ``syn/`` and ``doc/``. A run on an idle machine was started on this tree and had no result
-       when it was written, so CI has not passed on this tree and its time on 2 cores was not measured.
+   * - CI misses its half hour, and its run of this tree failed in the mutants step by the time limit alone.
+     - ``bash .ci/run`` took 91 min 44 s on 8 cores beside synthesis of the large build and the gate-level compile of
+       the small build, at a load average of up to 34. ``m005`` and ``m006`` passed the mutant runner's 30-minute limit,
+       so ``make mutants`` failed. Both were killed when run again alone on the same tree
+       (``python3 dv/mutants/run_mutants.py --ids m005,m006 --parallel 2``). Lint, elab, formal, coverage and the tests
+       of both builds passed. The coverage build of the large build's top-level testbench took 1,643 s of the 1,800 s
+       compile limit, so a more loaded machine can fail it by time alone. The time of CI on an idle machine and on 2
+       cores was not measured on this tree.
    * - The large build is synthesized and timed in three runs, not as one netlist.
      - The one-step large build of 1.7 million cells took 6.1 GB in OpenROAD on commit df8ddae, so its four million cells at two steps
        are estimated at about 15 GB, more than a shared machine leaves free. ``make synth BUILD=large`` therefore maps
@@ -249,14 +248,6 @@ Implementation and sign-off
        ``rsc_dp_tb`` with ``-GSTEPS=2`` took 1,286 s (Verilator 242 s, C++ 1,044 s). The limit in the script was
        not changed. A large-build test registered with ``-GSTEPS=2`` now shares the build's own model, because
        the runner drops a parameter that the build already sets.
-   * - The coverage of this tree was measured on part of the large build's tests, and not on the small build.
-     - 174 of the 288 large-build tests ran with coverage (every test of two steps a clock, the receive and control
-       tests, most encoder tests, the top-level abort, error, parity and cover tests and part of the rest). 171
-       passed and three listed known failures failed as listed. The runs shared 8 cores with a load average of 25 to
-       38 and were stopped at the end of the time set for them. The 114 other tests and the whole small build were
-       not run, so ``make coverage`` fails on their missing data. On the 174 tests every cover point of the large
-       build is hit but ``rsc_inner_sched_cov.c_erased_segment``, whose test ``dp_erased_segment_large`` was among
-       those not run.
    * - The units whose RTL took the ``STEPS`` parameter were not laid out again at ``STEPS`` = 1.
      - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
        iteration controller's layout top and the max-log-MAP recursion changed their logic even at one step a clock
@@ -293,7 +284,8 @@ Implementation and sign-off
      - ``run_mutants.py`` stops a mutant after 30 minutes, its testbench compile included, and runs four at a time at a
        lower priority beside the test compiles. In the run of commit 5c5b6cb (load average
        up to 61) ``m004`` and ``m005`` were stopped while their testbenches compiled, so ``make mutants`` failed. Both
-       were killed in the run of commit 95e65cd and in the stopped run of commit 032494a.
+       were killed in the run of commit 95e65cd and in the stopped run of commit 032494a. In the CI run of this tree ``m005`` and ``m006`` were
+       stopped by the limit and were killed when run again alone.
    * - The register file testbench draws other random configurations in its coverage build than without coverage,
        for the same seed.
      - ``regfile_slot`` at ``SEED=1`` on the small build makes 9,457 checks with coverage and 9,029 without, on

@@ -80,13 +80,13 @@ Each figure names the command that measured it, and a figure that was not measur
 | Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | none set | 0.57 dB (whole frame 13.60 dB), measured on commit ab57aae | same runs |
 | Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | at most the damaged frame lost and relock at the next marker in 99 % of trials, at the Eb/N0 of the model's BER of 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB, measured on commit b5b3444 | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Bounded recovery, cycles from an abort, AXI error response or parity error to the completion write and the next descriptor fetch | completion written and ready again within 256 cycles | at most 176 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests on commit c2fa031, which counted parity cases from the flip, at most 77 cycles (large build) and 85 cycles (small build) from the failing read in `top_parity` with seeds 1 to 10, measured on commit 20fbf91 | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity`, `make test BUILD=large TEST=top_parity SEED=n` and `BUILD=small`, n = 1 to 10 |
-| Formal properties (interleaver banks and ports, one and two steps a clock, normalization, metric manager against single steps, completion progress) | all proved | 671 of 671 proved, unbounded (interleaver 67, metric manager 186, max-log-MAP recursion 405, job engine 13), in 518 s with 2 tasks at a time; the two-step metric manager tasks hold under three lemmas that no task proves (Known issues) | `make formal` (run by `bash .ci/run`) |
-| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 41 faults, 24 drawn in control logic and 17 in other logic: 38 killed, 1 proved equivalent with eqy and 2 waived with a reason, so none survives. 37 kills, the proof and the waivers are from the run of the table on commit e379242, before m044 (a size check of `rsc_ram_cell` that does not build) left it, and m045, which replaced it, was killed alone on commit 77f4db4 after a check was added to `dp_bus_err`. The rows whose lines moved into `rsc_acs` or changed with the `STEPS` parameter follow their new text | `python3 dv/mutants/run_mutants.py --parallel 3`, which is `make mutants` with three at a time (`make mutants` is run by `bash .ci/run`), and `python3 dv/mutants/run_mutants.py --ids m045 --parallel 4` for m045 |
+| Formal properties (interleaver banks and ports, one and two steps a clock, normalization, metric manager against single steps, completion progress) | all proved | 671 of 671 proved, unbounded (interleaver 67, metric manager 186, max-log-MAP recursion 405, job engine 13), 36 tasks in 3,637 s with 4 at a time beside the rest of CI; the two-step metric manager tasks hold under three lemmas that no task proves (Known issues) | `make formal` (run by `bash .ci/run`) |
+| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 41 faults, 24 drawn in control logic and 17 in other logic: 38 killed, 1 proved equivalent with eqy and 2 waived with a reason, so none survives. In the CI run of this tree 36 were killed and m005 and m006 were stopped by the runner's 30-minute limit on the loaded machine; both were killed when run again alone on the same tree. The rows whose lines moved into `rsc_acs` or changed with the `STEPS` parameter follow their new text | `make mutants` (run by `bash .ci/run`), and `python3 dv/mutants/run_mutants.py --ids m005,m006 --parallel 2` for m005 and m006 |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.100 ns, no failing path, max-log-MAP recursions 7.729 ns; large build at two steps a clock 2.634 ns, no failing path, on the max-log-MAP recursions, with the SOVA radix-4 add-compare-select at 5.974 ns, the register exchange at 7.082 ns (reliability update) and 8.487 ns (hard decisions) and the rest of the build at 6.236 ns, timed in split runs (Implementation, section Synthesis and timing) | `make synth BUILD=small`, `make synth BUILD=large` |
-| Area, standard cells before buffering and SRAM macros | none set | small build 509,772 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,221 cells (1.38 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 4,287,414 cells (56.13 mm^2) and 50 macros (5.93 mm^2), one max-log-MAP engine 186,222 cells (2.80 mm^2) beside one SOVA engine of 325,854 cells (3.83 mm^2) | same runs |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build on this tree from 174 of its 288 tests, the others not run: 98.8 % of lines (4,190 of 4,243), 97.5 % of branches (2,305 of 2,365), 134 of its 135 cover points hit (98 of every build and 37 of two steps a clock), the erased segment left to `dp_erased_segment_large`, which was not among the 174. The small build was not measured on this tree. Every test on commit 9d6b845 gave large 99.2 % of lines and 98.4 % of branches, small 98.9 % and 97.6 %, with every cover point of that commit hit | `make test BUILD=large COVERAGE=1` (see known issues), `make coverage COVERAGE_BUILDS=large` |
-| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 46 min 36 s on 8 cores beside two layouts (load average up to 41, 146 minutes of user CPU time), failed: the coverage build of the large build's top-level testbench passed the 30-minute compile limit, so its 150 tests failed by compile time-out and `make coverage` had no data from them; lint, elab, formal, mutants (38 killed, 1 equivalent, 2 waived), the small build (175 passed, 1 known failure) and the other 140 large-build tests passed. The run was on the tree before the last layout and document changes, and a run of this tree on an idle machine has no result here (see known issues) | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | at one step a clock every unit of Implementation, section Layout passes. On commit c074434: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on the commits given in Implementation, section Layout results, worst setup slack 0.866 ns (output packer, commit 0bbcac5) and worst hold slack 0.010 ns (encoder, fast corner, commit f426f43); the units whose RTL took the `STEPS` parameter were not laid out again at `STEPS` = 1. At two steps a clock, on commit 928ee7d, the hard decision traceback (0.670 ns, 0.074 ns), the output calculation (4.028, 0.163) the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass, the iteration controller was not finished, while the metric manager (74,641 cells on commit 928ee7d), the reliability update (detailed routing did not converge) and the max-log-MAP recursion (a port-to-port path misses setup) have no layout, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"` and `make pnr DESIGN=<unit> DESIGN_PARAMS="STEPS 2"` (Implementation, section Two steps a clock), then `python3 scripts/pnr_table.py` |
+| Area, standard cells before buffering and SRAM macros | none set | small build 509,859 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,190 cells (1.37 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 4,285,935 cells (56.14 mm^2) and 50 macros (5.93 mm^2), one max-log-MAP engine 186,222 cells (2.80 mm^2) beside one SOVA engine of 325,854 cells (3.83 mm^2) | same runs |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build 99.2 % of lines (4,218 of 4,252) and 98.4 % of branches (2,335 of 2,373) over its 301 tests that ran to the end, small build 99.0 % (4,007 of 4,048) and 97.7 % (2,167 of 2,219) over 188, every cover point hit (140 on the large build, 103 on the small). The three listed known failures leave no coverage data | `bash .ci/run`, which runs `make test BUILD=large COVERAGE=1`, `BUILD=small` and `make coverage` |
+| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 91 min 44 s on 8 cores beside synthesis and gate-level runs (load average up to 34), failed only in the mutants step, where m005 and m006 passed the runner's 30-minute limit. Lint, elab, formal, coverage and the tests passed: large build 301 passed and 2 known failures, small build 188 passed and 1 known failure. The top-level testbench's coverage compile of the large build took 1,643 s of its 1,800 s limit | `bash .ci/run`, which runs `make ci` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | at one step a clock every unit of Implementation, section Layout passes. On this tree the frame synchronizer passes (3.686 ns setup slow, 0.095 ns hold fast, 30,503 nets routed). On commit c074434: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on the commits given in Implementation, section Layout results, worst setup slack 0.866 ns (output packer, commit 0bbcac5) and worst hold slack 0.010 ns (encoder, fast corner, commit f426f43); the units whose RTL took the `STEPS` parameter were not laid out again at `STEPS` = 1. At two steps a clock, on commit 928ee7d, the hard decision traceback (0.670 ns, 0.074 ns), the output calculation (4.028, 0.163) the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass, the iteration controller was not finished, while the metric manager (74,641 cells on commit 928ee7d), the reliability update (detailed routing did not converge) and the max-log-MAP recursion (a port-to-port path misses setup) have no layout, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"` and `make pnr DESIGN=<unit> DESIGN_PARAMS="STEPS 2"` (Implementation, section Two steps a clock), then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
