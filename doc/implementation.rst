@@ -102,9 +102,10 @@ update and the hard decisions, and 9.617 ns into the output calculation. In the 
 from the LLR store macros into the store's read registers (6.236 ns), and every path into an engine port has at least
 12.759 ns.
 
-The run times below were measured on an 8-core machine shared with other builds, tests and two layouts. Each step ran
-beside at most one other step of this list or the gate-level compile. The steps of the large build were started one at
-a time with the targets that ``make synth BUILD=large`` calls, the max-log-MAP engine first.
+The run times below were measured on an 8-core machine shared with CI, a layout and the gate-level compile, at a load
+average of up to 34. The engine runs of the large build ran one after the other with ``make synth-engines``, the SOVA
+engine first, on commit aeba0d2, whose engine RTL is that of this tree. The rest of the build was mapped beside them on
+this tree, and its Yosys run was held stopped for about 30 minutes of its time while CI compiled.
 
 .. list-table::
    :header-rows: 1
@@ -118,37 +119,37 @@ a time with the targets that ``make synth BUILD=large`` calls, the max-log-MAP e
    * - ``make synth-netlist`` (Yosys)
      - small
      - 1.2 GB
-     - 16 min
+     - 25 min
      - ``make synth BUILD=small``
    * - ``make synth-timing`` (OpenROAD)
      - small
      - 2.7 GB
-     - 13 min
+     - 11 min
      - ``make synth BUILD=small``
    * - ``make synth-netlist``, SOVA engine
      - large
      - 1.5 GB
-     - 23 min
+     - 26 min
      - ``make synth BUILD=large``
    * - ``make synth-timing``, SOVA engine
      - large
      - 1.8 GB
-     - 39 min
+     - 41 min
      - ``make synth BUILD=large``
    * - ``make synth-model``, SOVA engine
      - large
      - 1.5 GB
-     - 29 min
+     - 60 min
      - ``make synth BUILD=large``
    * - ``make synth-netlist``, max-log-MAP engine
      - large
      - 0.3 GB
-     - 2 min
+     - 3 min
      - ``make synth BUILD=large``
    * - ``make synth-timing``, max-log-MAP engine
      - large
      - 1.1 GB
-     - 3 min
+     - 2 min
      - ``make synth BUILD=large``
    * - ``make synth-model``, max-log-MAP engine
      - large
@@ -158,12 +159,12 @@ a time with the targets that ``make synth BUILD=large`` calls, the max-log-MAP e
    * - ``make synth-netlist``, the rest
      - large
      - 1.6 GB
-     - 12 min
+     - 57 min
      - ``make synth BUILD=large``
    * - ``make synth-timing``, the rest
      - large
      - 1.1 GB
-     - 1 min
+     - 2 min
      - ``make synth BUILD=large``
 
 The table below gives the standard cells after mapping and before buffering, counted once per instance with everything
