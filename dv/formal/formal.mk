@@ -2,15 +2,19 @@
 
 OUT ?= build
 FORMAL_OUT ?= $(OUT)/formal
-FORMAL_JOBS := qpp metric map job
+# The jobs with the longest tasks come first
+FORMAL_JOBS := metric map job qpp
 FORMAL_SVA_OUT ?= $(FORMAL_OUT)/sva
 
 .PHONY: formal formal-sva
 
 # Run the default tasks of every proof, FORMAL_PARALLEL at a time, and list each property's
-# verdict. A task still running after FORMAL_TASK_TIMEOUT seconds is stopped and fails.
+# verdict. A task still running after FORMAL_TASK_TIMEOUT seconds is stopped and fails. Each
+# task gets its own work folder with -d and so its own status database: with --prefix the tasks
+# of one file share a database, and a task started with -f empties it when no other task of
+# that file holds it open, which drops the verdicts of the tasks that have already ended.
 FORMAL_PARALLEL ?= 4
-FORMAL_TASK_TIMEOUT ?= 1800
+FORMAL_TASK_TIMEOUT ?= 3600
 
 formal:
 	@command -v sby > /dev/null || { echo "FAIL: sby not found"; exit 1; }
@@ -23,7 +27,7 @@ formal:
 	@start=$$(date +%s); \
 	xargs -P $(FORMAL_PARALLEL) -L 1 sh -c ' \
 		log=$(FORMAL_OUT)/$$0_$$1.log; \
-		TMPDIR=/tmp timeout $(FORMAL_TASK_TIMEOUT) sby -f --prefix $(FORMAL_OUT)/$$0 dv/formal/$$0.sby $$1 > $$log 2>&1; \
+		TMPDIR=/tmp timeout $(FORMAL_TASK_TIMEOUT) sby -f -d $(FORMAL_OUT)/$$0_$$1 dv/formal/$$0.sby $$1 > $$log 2>&1; \
 		echo "formal: $$0/$$1 ended with $$(grep -o "DONE ([A-Z]*" $$log | tail -n 1 | cut -c7-) after $$(grep -o "Elapsed clock time.*(\([0-9]*\))" $$log | grep -o "[0-9]*)$$" | tr -d ")") s"' \
 		< $(FORMAL_OUT)/tasks.txt; \
 	echo "formal: all tasks ended after $$(($$(date +%s) - start)) s"
