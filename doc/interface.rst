@@ -735,9 +735,9 @@ slot commit after capture, before check  with a new ``K``, ``PERIOD`` or ``MASK`
 commit of the receive slot mid-frame     the frame keeps the ``N`` and generation of the copy that was active
                                          when its starting marker was decided. A DECODE job that latched the
                                          new copy completes with DESC_ERR on it
-``RX_SLOT`` changed mid-frame            the frame in capture keeps its slot, and the frame behind the next
-                                         marker uses the new one. ``RX_SLOT`` can only be written while
-                                         ``CTRL.RX_ENABLE`` is 0
+``RX_SLOT`` changed mid-frame            the frame in capture keeps its slot, and the frame whose starting
+                                         marker is decided next uses the new one. ``RX_SLOT`` can only be
+                                         written while ``CTRL.RX_ENABLE`` is 0
 slot commit while a job on it runs       the job keeps the copy it latched
 commit of a job's slot in its job start  the job keeps the copy latched in its check cycle. Its CRC matrix comes
                                          from the latched ``LEN`` and ``POLY``, so a commit that ends after the
