@@ -569,7 +569,7 @@ iteration ``i + 1``.
 A DECODE job that completes with ABORTED keeps or releases its frame depending on whether it was dispatched (see Job
 start) when the abort took effect:
 
-* Before dispatch the frame record, queued or still to come, is left for the next DECODE job. ``iters_used``,
+* Before dispatch the frame or loss record, queued or still to come, is left for the next DECODE job. ``iters_used``,
   ``sync_valid``, ``sync_offset``, ``inverted`` and ``flywheel`` are 0.
 * After dispatch the decoder stops and the frame is released. ``sync_valid`` is 1 and ``sync_offset``, ``inverted`` and
   ``flywheel`` describe the frame, and ``iters_used`` follows the rule above.
@@ -742,8 +742,8 @@ slot commit while a job on it runs       the job keeps the copy it latched
 commit of a job's slot in its job start  the job keeps the copy latched in its check cycle. Its CRC matrix comes
                                          from the latched ``LEN`` and ``POLY``, so a commit that ends after the
                                          check cycle changes neither the matrix nor the job
-``ABORT`` before a DECODE dispatch       ABORTED with ``iters_used`` and every sync field 0. The frame is left
-                                         for the next DECODE job
+``ABORT`` before a DECODE dispatch       ABORTED with ``iters_used`` and every sync field 0. The frame or loss
+                                         record is left for the next DECODE job
 ``ABORT`` after a DECODE dispatch        the decoder stops, the job completes ABORTED and the frame is
                                          released. The sync fields describe that frame
 completion ring full                     no descriptor is fetched until ``CQ_HEAD`` moves
