@@ -290,10 +290,11 @@ mutants:
 mutants-ci: mutants
 
 # Continuous integration
-# Every step starts at once and writes its own log. The two builds' tests each get half of the
-# cores. Lint, elab, formal and the mutants run at a lower priority, so they take the cores that
-# the tests leave idle and do not stretch the top-level compiles and tests, which are the longest
-# chain of the run. Coverage reads the tests' data, so it starts when both test runs have ended.
+# Every step starts at once and writes its own log. The large build's tests are the longest chain
+# of the run, so they take a slot per core and the small build's take half as many. Lint, elab,
+# formal and the mutants run at a lower priority and take the cores that the tests leave idle.
+# Coverage reads the tests' data, so it starts when both test runs have ended.
+CI_PARALLEL_LARGE ?= $(shell nproc)
 CI_PARALLEL ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 CI_NICE ?= 10
 CI_STEPS := lint elab formal mutants-ci
@@ -308,7 +309,7 @@ ci:
 		echo $$code > $(OUT)/ci-$$step.rc; \
 		echo "ci: $$step ended after $$((SECONDS - start)) s with exit code $$code"; \
 	}; \
-	run_step test-large $(MAKE) --no-print-directory test BUILD=large PARALLEL=$(CI_PARALLEL) COVERAGE=1 & \
+	run_step test-large $(MAKE) --no-print-directory test BUILD=large PARALLEL=$(CI_PARALLEL_LARGE) COVERAGE=1 & \
 	large=$$!; \
 	run_step test-small $(MAKE) --no-print-directory test BUILD=small PARALLEL=$(CI_PARALLEL) COVERAGE=1 & \
 	small=$$!; \

@@ -16,8 +16,9 @@ import time
 BUILD_SIZES = {"large": 8, "small": 2}
 # Trellis steps per engine and clock of each build
 BUILD_STEPS = {"large": 2, "small": 1}
-# Time limit of one testbench compile, Verilator and C++ together
-COMPILE_SECONDS = 1800
+# Time limit of one testbench compile, Verilator and C++ together. CI shares the cores with the
+# other steps, and the large build's top-level coverage compile takes about 25 minutes there.
+COMPILE_SECONDS = 3600
 # A generated C++ file above this size fails the compile. GCC takes minutes on such a file even at -O1, and it
 # is a sign that Verilator has inlined a test library into one function (see Implementation, Adding files and tests).
 MAX_CPP_BYTES = 8_000_000

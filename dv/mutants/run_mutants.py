@@ -19,7 +19,8 @@ KNOWN = os.path.join(ROOT, "dv", "mutants", "known_survivors.tsv")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 EQY_SECONDS = 900
 MAX_WAIVERS = 2
-SLACK_SECONDS = 1800
+# Time limit of one mutant, its testbench compile included, on a machine shared with the rest of CI
+SLACK_SECONDS = 3600
 # Failures of the testbench's own inputs, which judge no design and so kill no mutant
 INPUT_FAILURES = ("cannot open", "vector generation")
 
