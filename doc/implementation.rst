@@ -100,7 +100,7 @@ trellis memory (``nu``) into the forward recursion's metrics, through 73 levels 
 on the radix-4 add-compare-select loop of its metric manager (52 levels), 7.082 ns and 8.487 ns into the reliability
 update and the hard decisions, and 9.617 ns into the output calculation. In the rest of the build the closest paths run
 from the LLR store macros into the store's read registers (6.236 ns), and every path into an engine port has at least
-12.759 ns.
+12.834 ns.
 
 The run times below were measured on an 8-core machine shared with CI, a layout and the gate-level compile, at a load
 average of up to 34. The engine runs of the large build ran one after the other with ``make synth-engines``, the SOVA
