@@ -100,12 +100,12 @@ trellis memory (``nu``) into the forward recursion's metrics, through 73 levels 
 on the radix-4 add-compare-select loop of its metric manager (52 levels), 7.082 ns and 8.487 ns into the reliability
 update and the hard decisions, and 9.617 ns into the output calculation. In the rest of the build the closest paths run
 from the LLR store macros into the store's read registers (6.236 ns), and every path into an engine port has at least
-12.834 ns.
+12.834 ns. The large build's engine runs are from commit aeba0d2, whose ``rtl/`` differs from this tree's only in
+``rsc_sync_fsm.sv``, ``rsc_sync_writer.sv`` and ``rsc_waivers.vlt``, none of them in an engine.
 
 The run times below were measured on an 8-core machine shared with CI, a layout and the gate-level compile, at a load
 average of up to 34. The engine runs of the large build ran one after the other with ``make synth-engines``, the SOVA
-engine first, on commit aeba0d2, whose engine RTL is that of this tree. The rest of the build was mapped beside them on
-this tree, and its Yosys run was held stopped for about 30 minutes of its time while CI compiled.
+engine first, and the rest of the build was mapped beside them.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +159,7 @@ this tree, and its Yosys run was held stopped for about 30 minutes of its time w
    * - ``make synth-netlist``, the rest
      - large
      - 1.6 GB
-     - 57 min
+     - 57 min, of which about 30 min held stopped while CI compiled
      - ``make synth BUILD=large``
    * - ``make synth-timing``, the rest
      - large
@@ -168,8 +168,8 @@ this tree, and its Yosys run was held stopped for about 30 minutes of its time w
      - ``make synth BUILD=large``
 
 The table below gives the standard cells after mapping and before buffering, counted once per instance with everything
-below it, from ``make synth BUILD=small`` and ``make synth BUILD=large`` of this tree. The large build's figures are
-the sums of its split runs. At two steps a clock the max-log-MAP engine holds each window bank, the alpha buffer and
+below it, from ``make synth BUILD=small`` and ``make synth BUILD=large``. The large build's figures are the sums of
+its split runs, with the engines from commit aeba0d2. At two steps a clock the max-log-MAP engine holds each window bank, the alpha buffer and
 the output buffer as two buffers of 16 entries, one for each index within a group of two steps, so the large build's
 rows of these buffers give one of the two.
 

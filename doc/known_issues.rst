@@ -203,11 +203,11 @@ Implementation and sign-off
      - Reason and status
    * - Timing with wires is known only unit by unit.
      - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. The
-       large build meets 64 MHz there with 2.634 ns of setup slack and the small build with 5.100 ns. Wire delay, the
-       reset net and hold at both corners are checked only by ``make pnr``, one unit at a time against the port
-       budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their wires. The recursions of the
-       max-log-MAP engine at two steps a clock leave the least margin for wires, 2.634 ns through 73 levels of logic,
-       and the recursion has no layout at two steps a clock.
+       large build meets 64 MHz there with 2.634 ns of setup slack (engine runs on commit aeba0d2) and the small build
+       with 5.100 ns. Wire delay, the reset net and hold at both corners are checked only by ``make pnr``, one unit at
+       a time against the port budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their
+       wires. The large build's worst path runs through 73 levels of logic in the recursions of the max-log-MAP
+       engine, which leave the least margin for wires, and the recursion has no layout at two steps a clock.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
