@@ -329,14 +329,14 @@ Implementation and sign-off
        give the worker count of their runs.
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point
        (576 and 672 in those runs, on commit ab57aae) depends on ``--workers``, which the commands leave at the machine's core count.
-   * - The netlist of the large build has not been simulated at gate level.
-     - ``make gate-sim`` and ``make gate-reset`` ran on the small build's netlist. The large build's synthesis leaves
+   * - The netlist of the large build is not simulated at gate level.
+     - ``make gate-sim`` and ``make gate-reset`` run on the small build's netlist. The large build's synthesis leaves
        three netlists, the rest of the build and one for each engine, and both engine netlists hold their own
        ``rsc_acs``, ``rsc_acs_radix4`` and ``rsc_min_tree``, so they must be renamed before the three can be read
-       together. Joined, they would hold 467,060 cell instances with each module counted once, 1.8 times the small
-       build's 254,772, whose compile took 17 minutes and 6.6 GB. The compile of the large netlist is therefore
-       expected to pass the 8 GB limit of ``GATE_SIM_MEMORY_KB``. This is an estimate from the counts and was not
-       tried.
+       together. Joined, they would hold 465,578 standard cell instances with each module counted once (the engine
+       netlists from commit aeba0d2), 1.8 times the 254,929 of the small build. The compile of the large netlist is
+       therefore expected to need about 1.8 times the small build's peak memory (Implementation, section Gate level),
+       more than the 8 GB limit of ``GATE_SIM_MEMORY_KB``. This is an estimate from the counts, not a run.
    * - The gate-level testbench of ``make gate-sim`` has no bound checkers and no extrinsic monitor, and only
        ``top_desc_err`` and ``top_decode_single`` are run on the netlist.
      - Both bind into the RTL hierarchy, which the netlist does not have. The tests check their completions, error
