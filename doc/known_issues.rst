@@ -95,9 +95,9 @@ Two steps a clock
      - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
        minutes on commit c074434 and were stopped, and no later attempt was made. Normalization and single steps of the two-step
        recursion rest on the recursion's checker in simulation.
-   * - The run time of ``make formal`` with ``FORMAL_PARALLEL`` = 4 was not measured.
-     - It was measured only with ``FORMAL_PARALLEL=2`` (README, section Results), on a machine shared with other
-       builds.
+   * - The run time of ``make formal`` with ``FORMAL_PARALLEL`` = 4 on a machine of its own is not known.
+     - It has been timed only beside the rest of CI (README, section Results), and with ``FORMAL_PARALLEL=2`` only on
+       commit 2fa3c0e (Verification, section Formal proofs), both times on a machine shared with other builds.
    * - A max-log-MAP result of a step that came alone in the middle of a stream leaves in the slot counted from the
        stream's first step, not in the slot of its step.
      - Only the outer half has such single steps (gearbox bubbles), and ``rsc_out_gearbox`` packs results in step

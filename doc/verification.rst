@@ -892,10 +892,10 @@ compare equals two one-step compares) and ``lemma_minimum`` (the minimum kept fo
 proved, because no run of them finished, so they rest on simulation (Known issues). The max-log-MAP proof runs at one
 step a clock, and the two-step form of its single-step check runs only in simulation.
 
-``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` ran its 36 default tasks in 518 seconds on a shared 8-core
-machine and proved 671 properties without a depth bound: 67 in ``qpp``, 186 in ``metric``, 405 in ``map`` and 13 in
-``job``. The longest task was the ``map`` task ``backward_handover`` at 324 seconds. A run with 4 tasks at a time was
-not measured.
+``make formal`` proves 671 properties in its 36 default tasks without a depth bound: 67 in ``qpp``, 186 in ``metric``,
+405 in ``map`` and 13 in ``job``. On commit 2fa3c0e, ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` ran them
+in 518 seconds on a shared 8-core machine, and the longest task was the ``map`` task ``backward_handover`` at 324
+seconds. With 4 tasks at a time the target has been timed only beside the rest of CI (README, section Results).
 
 Mutants
 -------
