@@ -1103,8 +1103,7 @@ df8ddae).
 The max-log-MAP recursion passes on its first run at the defaults. Its detailed routing started from 8,356 violations,
 most of them Metal2 spacing and shorts, and ended with none after six passes (commit b97b4d6). Its worst setup path at the slow corner
 runs from the ``nu`` port, with its 4.0 ns input budget, through the select of the source states into a metric
-register. In the engine ``nu`` comes from a register. The LLR stage, the alpha buffer and the window bank have no
-finished layout (see Known issues).
+register. In the engine ``nu`` comes from a register.
 
 The encoder's outer code starts a clock after the job, from a registered start and CRC length, and its inner code
 takes registered copies of ``N``, ``delta0`` and ``dd``. No path from a port of ``rsc_encoder_pnr`` then runs through
@@ -1126,10 +1125,11 @@ after the fifteenth. The output calculation passes on a 480 um die. The LLR stor
 dual-port macros, and its detailed routing went from 9,313 violations after the first pass to none after the eighth. The section Two steps a clock gives the units that
 have no such row, and the known issues give the reasons.
 
-Sixteen layouts pass. They are the ingress, the frame synchronizer, the LLR store, the QPP generator, the iteration
-controller, the metric manager, the hard decision traceback, the output calculation, the reliability update, the output
-packer, the encoder, the job engine, the register file (one of its four slots), the AXI manager, the large build's
-decision memory and the max-log-MAP recursion in its backward form. Their worst setup slack is 0.866 ns (output packer, slow corner, commit 0bbcac5) and their worst hold slack 0.010 ns
+Eighteen layouts pass at one step a clock. They are the ingress, the frame synchronizer, the LLR store, the QPP
+generator, the iteration controller, the metric manager, the hard decision traceback, the output calculation, the
+reliability update, the output packer, the encoder, the job engine, the register file (one of its four slots), the AXI
+manager, the large build's decision memory, and the max-log-MAP recursion in its backward form, LLR stage and alpha
+buffer. Their worst setup slack is 0.866 ns (output packer, slow corner, commit 0bbcac5) and their worst hold slack 0.010 ns
 (encoder, fast corner, commit f426f43). Where a unit's RTL changed after its layout only in comments or by changes proven equivalent
 with eqy, the layout was not repeated. The register file has one logic change since its layout: its receive path configuration takes the enable straight
 from the ``CTRL`` bit, in place of a registered copy one cycle later. The AXI manager, the job engine and the register
