@@ -442,11 +442,10 @@ controller (commit 4096e81), and each
 such input needs one or more delay buffers. At a 0.2 ns margin and the default buffer limit, hold repair stopped with
 RSZ-0060 in the AXI manager, the hard decision traceback and the iteration controller (commits c81bf11 and 4096e81), so such units are repaired to a
 0.1 ns margin, and most of them get a buffer limit of 100 %, which ``syn/repair_limits.tcl`` passes to the resizer.
-The large build's decision memory stopped in the same way in its first run, after 2,602 hold buffers at the 0.2 ns
-margin (commit c7a9d16), and gets the same settings.
-The encoder is repaired to 0.3 ns, because in its first finished run (commit df8ddae) the routed wires took more than a
-0.1 ns margin at an SRAM macro address pin. The routed wires of its passing run (commit f426f43) took 0.29 ns of that
-margin at a macro data pin, so the margin stays. It costs setup time, because the ``job_crc_cols`` ports feed the CRC column sum directly: the hold
+The large build's decision memory stops in the same way, after 2,602 hold buffers at the 0.2 ns margin (commit
+c7a9d16), so it gets the same settings. The encoder is repaired to 0.3 ns, because at a 0.1 ns margin the routed wires
+took more than the margin at an SRAM macro address pin (commit df8ddae). In its passing layout (commit f426f43) the
+routed wires take 0.29 ns of the margin at a macro data pin, so the margin stays. It costs setup time, because the ``job_crc_cols`` ports feed the CRC column sum directly: the hold
 repair puts delay cells on that sum, six of them (3.9 ns) on the worst path after clock tree synthesis. The results
 table at the end of this section checks the hold slack of the routed layout at both corners.
 
@@ -584,10 +583,9 @@ section Two steps a clock below gives their layouts at ``STEPS`` = 2.
 The job engine's layout top has 5,575 port bits, which are the selected slot's configuration, the two job ports and one
 port for the CRC column matrix that the decoder and the encoder share. Two tracks apart they would need a 1,270 um die,
 so they are placed one track apart on Metal2 and Metal3, which needs about 640 um. The die is a 900 um square, set by
-the cells, which fill about 36 % of its core after synthesis (commit 47a6879). At a placement density of 0.6 its first detailed routing
-pass ended with 39,242 violations, most of them Metal2 shorts and spacing, and that run was stopped in its second pass.
-With the output packer's density of 0.4 and layer settings the first pass ended with 15,390 and the run passes (both
-on commit 46c3e46).
+the cells, which fill about 36 % of its core after synthesis (commit 47a6879). It takes the output packer's placement
+density of 0.4 and layer settings, because at a density of 0.6 its first detailed routing pass ended with 39,242
+violations, most of them Metal2 shorts and spacing, against 15,390 with those settings (both on commit 46c3e46).
 
 Max-log-MAP engine
 ~~~~~~~~~~~~~~~~~~
@@ -1091,16 +1089,14 @@ commit that each run was made on. The metric manager's detailed routing was
 stopped once during its antenna repair and then run again from its global route with the flow's ``do-5_2_route`` and
 ``do-finish`` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller
 passes with the floorplan described above, after two runs on a 1,620 um die in three macro columns had failed in hold
-repair and in global routing. The output packer and the LLR store, which register their memory read data and parity
-results before they leave the unit, were laid out again on commits 0bbcac5 and 46c3e46. The output packer's worst setup
-slack went from 0.599 ns to 0.866 ns and the LLR store's from 0.112 ns to 2.017 ns, against their layouts on commit
-4096e81. The register file passes with one of its four
-slots, after a hold repair that added 6,632 buffers at a 0.2 ns margin (commit 46c3e46). The reliability update passes on its third run,
-with a core at 25 % utilization, a placement density of 0.4 and the output packer's layer settings. Its two runs at the
-defaults did not finish detailed routing, and the better one had 7,215 violations after its second pass (commit
-df8ddae).
+repair and in global routing. The output packer and the LLR store register their memory read data and parity results
+before they leave the unit. The register file passes with one of its four slots, after a hold repair that added 6,632
+buffers at a 0.2 ns margin (commit 46c3e46). The reliability update passes with a core at 25 % utilization, a placement
+density of 0.4 and the output packer's layer settings, because each bit of ``xchg_delta`` and ``xchg_win`` drives every
+stage of its state and crowds Metal2 around those nets. At the defaults its detailed routing still had 7,215
+violations after the second pass (commit df8ddae).
 
-The max-log-MAP recursion passes on its first run at the defaults. Its detailed routing started from 8,356 violations,
+The max-log-MAP recursion passes at the defaults. Its detailed routing started from 8,356 violations,
 most of them Metal2 spacing and shorts, and ended with none after six passes (commit b97b4d6). Its worst setup path at the slow corner
 runs from the ``nu`` port, with its 4.0 ns input budget, through the select of the source states into a metric
 register. In the engine ``nu`` comes from a register.
@@ -1110,8 +1106,7 @@ takes registered copies of ``N``, ``delta0`` and ``dd``. No path from a port of 
 the CRC column sum or the permutation adds. The reader still starts on the job start, so the first data read keeps its
 cycle. On commit f426f43 its worst setup path, with 1.291 ns, runs from the reader's buffer pointer through the word select and the CRC
 column sum to the CRC register, and its worst hold slack, 0.010 ns at the fast corner, is at a data pin of an
-interleaver macro. Before this change the encoder's layout missed setup at the slow corner by 0.219 ns from the
-``job_start`` port to the CRC register (commit c7a9d16).
+interleaver macro.
 
 The decision memory is laid out from ``rsc_dec_mem`` itself with ``DESIGN_PARAMS="S 8 DEPTH 33"``, which
 ``scripts/pnr_table.py`` leaves out of the command it prints. Its global routing removed the overflow in 9 of its 30
@@ -1130,12 +1125,9 @@ generator, the iteration controller, the metric manager, the hard decision trace
 reliability update, the output packer, the encoder, the job engine, the register file (one of its four slots), the AXI
 manager, the large build's decision memory, and the max-log-MAP recursion in its backward form, LLR stage and alpha
 buffer. Their worst setup slack is 0.866 ns (output packer, slow corner, commit 0bbcac5) and their worst hold slack 0.010 ns
-(encoder, fast corner, commit f426f43). Where a unit's RTL changed after its layout only in comments or by changes proven equivalent
-with eqy, the layout was not repeated. The register file has one logic change since its layout: its receive path configuration takes the enable straight
-from the ``CTRL`` bit, in place of a registered copy one cycle later. The AXI manager, the job engine and the register
-file were also not laid out again after ``IRQ_STATUS.CPL`` came to be set from the handshake of the completion write's
-response. That change adds a few gates in each unit on a path from the ``m_axi_bvalid``, ``m_axi_bid`` and ``m_axi_bresp``
-ports to the interrupt status register, and new ports between the units.
+(encoder, fast corner, commit f426f43). A layout is not repeated when a unit's RTL changes only in comments or by a
+change that eqy proves equivalent. The RTL of the job engine and the AXI manager is that of their layouts on commit
+c074434, and the register file's differs only in the constant that ``ID.VERSION`` reads.
 
 Gate level
 ----------
