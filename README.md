@@ -32,7 +32,7 @@ roller-sccc is a serially concatenated convolutional code subsystem for aeronaut
 | large | 8 | 2 | 0x5CCC1228 |
 | small | 2 | 1 | 0x5CCC1212 |
 
-This tree is release 1.2, which adds two trellis steps a clock in the large build (radix-4 add-compare-select in both engines and dual-port frame and extrinsic banks) to release 1.1, which added the max-log-MAP mode to release 1.0. The `VERSION` field of the `ID` register reads 0x12 (major number 1 in bits [15:12], minor number 2 in bits [11:8]), and the `STEPS` field in bits [7:4] gives the trellis steps that every engine takes per clock. Every unit between the memories and the engines is written once for both values of `STEPS`. The large build takes two steps a clock and the small build one. The release checks that this tree does not meet are in the known issues.
+This tree is release 1.2. Both builds have the SOVA and max-log-MAP engines, and the large build takes two trellis steps a clock (radix-4 add-compare-select in both engines and dual-port frame and extrinsic banks) where the small build takes one. The `VERSION` field of the `ID` register reads 0x12 (major number 1 in bits [15:12], minor number 2 in bits [11:8]), and the `STEPS` field in bits [7:4] gives the trellis steps that every engine takes per clock. Every unit between the memories and the engines is written once for both values of `STEPS`. The release checks that this tree does not meet are in the known issues.
 
 ## Running
 
