@@ -93,7 +93,7 @@ Two steps a clock
        at two. Trellises of 8 and 16 states rest on simulation at both step counts.
    * - The max-log-MAP recursion proof runs at one step a clock.
      - A proof of the recursion with the radix-4 compare, and a bounded run of depth 6, had not finished after 5 to 10
-       minutes on commit c074434 and were stopped, and no later attempt was made. Normalization and single steps of the two-step
+       minutes on commit c074434 and were stopped. Normalization and single steps of the two-step
        recursion rest on the recursion's checker in simulation.
    * - The run time of ``make formal`` with ``FORMAL_PARALLEL`` = 4 on a machine of its own is not known.
      - It has been timed only beside the rest of CI (README, section Results), and with ``FORMAL_PARALLEL=2`` only on
@@ -144,8 +144,8 @@ Testbench strength
 ------------------
 
 A set of faults was planted by hand, one at a time, in copies of the RAM wrapper, the SISO engine, the receive path and
-the decode datapath, and run against each unit's test list on commit b6d146f. Of 29 faults, 17 were caught by the tests as they were, 9
-are caught after the testbenches were extended, and the three below survive.
+the decode datapath, and run against each unit's test list on commit b6d146f. Of 29 faults, 26 are caught. The other three
+survive and are the first three entries below.
 
 .. list-table::
    :header-rows: 1
@@ -213,8 +213,7 @@ Implementation and sign-off
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
        with 6.236 ns of slack, and the decision memory read has 7.996 ns (``make synth BUILD=large``). The margin left
        for wires is checked only after placement. The routed LLR store has 2.017 ns of setup slack at
-       the slow corner on commit 46c3e46 (``make pnr DESIGN=rsc_llr_store_pnr``), where its layout on commit 4096e81,
-       before the read data was registered, had 0.112 ns from a macro to an output port.
+       the slow corner on commit 46c3e46 (``make pnr DESIGN=rsc_llr_store_pnr``).
    * - The encoder's layout meets hold at the fast corner by 0.010 ns.
      - ``make pnr DESIGN=rsc_encoder_pnr`` on commit f426f43 repairs hold to a 0.3 ns margin, and the routed wires take 0.29 ns of it at
        a data pin (``A_DIN[8]``) of an interleaver macro. With a 0.1 ns margin a run on commit df8ddae missed hold by 0.086 ns
@@ -248,13 +247,12 @@ Implementation and sign-off
        ``rsc_dp_tb`` with ``-GSTEPS=2`` took 1,286 s (Verilator 242 s, C++ 1,044 s). The limit in the script was
        not changed. A large-build test registered with ``-GSTEPS=2`` now shares the build's own model, because
        the runner drops a parameter that the build already sets.
-   * - The units whose RTL took the ``STEPS`` parameter were not laid out again at ``STEPS`` = 1.
+   * - The units whose RTL took the ``STEPS`` parameter have no layout of their current RTL at ``STEPS`` = 1.
      - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
-       iteration controller's layout top and the max-log-MAP recursion changed their logic even at one step a clock
-       (for example the output calculator's held results), and their last passing layouts are from before the parameter (Implementation, section Layout results, gives
-       the commit of each).
-       ``make synth BUILD=small`` of this tree times them before placement with 5.100 ns of worst slack. The layouts
-       of this tree went to two steps a clock first, and those at one step had not been run.
+       iteration controller's layout top and the max-log-MAP recursion differ in logic from their last passing
+       layouts even at one step a clock (for example the output calculator's held results). Those layouts are from
+       before the parameter, and Implementation, section Layout results, gives the commit of each.
+       ``make synth BUILD=small`` of this tree times these units before placement with 5.100 ns of worst slack.
    * - The metric manager is not laid out at ``STEPS`` = 2.
      - On commit 928ee7d the flow's synthesis step of ``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"`` gives
        74,641 cells,
@@ -276,10 +274,9 @@ Implementation and sign-off
        the 4.0 ns budgets of ``syn/rsc.sdc``. The worst path from a register has 0.961 ns. A layout needs a top that
        registers one end of the path, as the engine does for ``nu``, and none was made.
    * - The iteration controller has no finished layout at ``STEPS`` = 2.
-     - Its run (``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"``) came after the other layouts at two
-       steps a clock and was stopped in global placement to free the machine for CI. The floorplan of its 16
-       dual-port extrinsic macros (Implementation, section Macro floorplans) has therefore not been through a
-       finished run.
+     - Its run of ``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"`` was stopped in global placement and
+       has not been finished. The floorplan of its 16 dual-port extrinsic macros (Implementation, section Macro
+       floorplans) has therefore not been through a finished run.
    * - The mutants can fail CI on a loaded machine by their time limit alone.
      - ``run_mutants.py`` stops a mutant after 30 minutes, its testbench compile included, and runs four at a time at a
        lower priority beside the test compiles. In the run of commit 5c5b6cb (load average
@@ -297,34 +294,30 @@ Implementation and sign-off
      - The 8 MB check and the ``-O1`` build are in ``scripts/run_tests.py``, which ``make gate-sim`` does not use. In
        the ``make gate-sim`` run of this tree the largest generated file was 1.9 MB, so the netlist would pass the
        check, but the target does not apply it.
-   * - The reliability update passes only with its third run's settings.
-     - Its first two runs of ``make pnr DESIGN=rsc_rtu_pnr``, at 35 % utilization and a placement density of 0.6, did
-       not finish detailed routing (7,215 violations after the second pass of the better one, commit df8ddae). Each bit of
-       ``xchg_delta`` and ``xchg_win`` drives every stage of its state, which crowds the routing around those nets. The
-       third run, at 25 % utilization, a density of 0.4 and more of Metal2 and Metal3 held back in global routing,
-       passes (Implementation, section Layout).
+   * - The reliability update routes only with a sparse floorplan.
+     - Each bit of ``xchg_delta`` and ``xchg_win`` drives every stage of its state, which crowds the routing around
+       those nets. At the default utilization and placement density the detailed routing of
+       ``make pnr DESIGN=rsc_rtu_pnr`` did not finish on commit df8ddae. The unit passes at 25 % utilization, a
+       density of 0.4 and more of Metal2 and Metal3 held back in global routing (Implementation, section Layout
+       results).
    * - The metric manager's layout figures do not come from a plain ``make pnr DESIGN=rsc_metric_manager`` of this
        tree.
-     - Its floorplan had the core 17.5 um inside the die, where ``syn/config.mk`` now gives 20 um, and its detailed
+     - Its floorplan had the core 17.5 um inside the die, where ``syn/config.mk`` gives 20 um, and its detailed
        routing was run again from its global route with the flow's ``do-5_2_route`` and ``do-finish`` steps.
-   * - The output packer passes only with its third run's settings.
-     - Its first two runs, at a placement density of 0.6, did not finish detailed routing. The third, at 0.4 and with
-       more of Metal2 and Metal3 left free in global routing, passes (Implementation, section Layout).
-   * - The mutant table holds 24 faults in control logic and 17 in other logic.
-     - Rows m016, m030 and m044 were in other logic. m016 and m030 left the table when their lines were gone, and
-       m044 because it does not build. A draw of a single row takes it from control logic, so their replacements
-       m031, m032 and m045 moved three faults from other logic to control logic. The six rows of the max-log-MAP engine (m033 to
-       m038) and the six of the two-step RTL (m039 to m044) were each drawn half in control logic. Row m021, in other
-       logic, left the table when the lane's flush select that it changed moved into the feed of the two engines.
-       Rows leave the table only when they do not build or their line is gone. The counts are those of each row's
-       draw. The lines of m009 and m011 moved into ``rsc_acs`` and lost the ``next_`` of their names, so by the draw's
-       rule on their current text they are other logic and the table holds 22 and 19.
+   * - The output packer routes only with a sparse placement.
+     - At a placement density of 0.6 its detailed routing did not finish. It passes at 0.4 with more of Metal2 and
+       Metal3 left free in global routing (Implementation, section Layout).
+   * - The mutant table holds 24 faults drawn in control logic and 17 in other logic, not half of each.
+     - A row leaves the table only when it does not build or its line is gone (``dv/mutants/removed.tsv``). The four
+       rows that left (m016, m021, m030 and m044) were in other logic, and the replacements m031, m032 and m045 are
+       draws of a single row, which takes it from control logic. The counts are those of each row's draw. By the
+       draw's rule on their current text, the lines of m009 and m011 are other logic, because they are in ``rsc_acs``
+       and their names have no ``next_``, so by that text the table holds 22 and 19.
    * - A test of an RTL configuration that an elaboration check refuses compiles with only a warning and can pass.
      - ``scripts/run_tests.py`` runs Verilator with ``-Wno-fatal``, which turns an elaboration ``$error`` into a
-       ``USERERROR`` warning in the compile log. ``make lint``, synthesis and eqy stop on it. Mutant m044, which made
-       the size check of ``rsc_ram_cell`` refuse the macros of both builds, passed ``ram_wrapper`` this way. It left
-       the mutant table because it does not build, and the draw no longer takes lines of elaboration checks
-       (Verification, section Mutants).
+       ``USERERROR`` warning in the compile log. ``make lint``, synthesis and eqy stop on it. For example, a fault
+       that makes the size check of ``rsc_ram_cell`` refuse the macros of both builds (mutant m044) passes
+       ``ram_wrapper``. The draw of mutants takes no line of an elaboration check (Verification, section Mutants).
    * - The commands for the curves of the general inner code (Implementation, section Reference model curves) do not
        give the worker count of their runs.
      - ``curves.py`` stops a point at the end of a batch of frames on every worker, so the frame count of a point
