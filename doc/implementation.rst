@@ -1247,11 +1247,14 @@ You register a test with one line in ``dv/tests/<unit>.list``::
 
    <test_name> <tb_top> <tb_filelist> <builds> <max_seconds> <gen_cmd> [plusargs...]
 
-The runner compiles ``rtl/rsc_<build>.f``, the SRAM models, the checkers and the testbench list with ``-GS=8`` or
-``-GS=2`` and ``--x-assign unique --x-initial unique``, then runs the binary with ``+seed=``, ``+out=``,
-``+verilator+rand+reset+2`` and ``+verilator+seed+`` set from ``SEED``, so every test starts from a random initial
-state. Every generated C++ file is built at ``-O1``. The runner fails the compile of a testbench, before GCC starts,
-when Verilator has written a C++ file over 8 MB (8,000,000 bytes), and it stops a compile after 30 minutes. The runner
+The runner compiles ``rtl/rsc_<build>.f``, the SRAM models, the checkers and the testbench list with the build's
+``-GS`` and ``-GSTEPS`` (8 and 2 on the large build, 2 and 1 on the small) and ``--x-assign unique --x-initial
+unique``, then runs the binary with ``+seed=``, ``+out=``, ``+verilator+rand+reset+2`` and ``+verilator+seed+`` set
+from ``SEED``, so every test starts from a random initial state. A ``-G`` token among a line's plusargs sets a
+testbench parameter at compile time instead. The runner drops one that the build already sets, such as ``-GSTEPS=2``
+on the large build, so that the test shares the build's own model. Every generated C++ file is built at ``-O1``. The runner
+fails the compile of a testbench, before GCC starts, when Verilator has written a C++ file over 8 MB (8,000,000
+bytes), and it stops a compile after an hour. The runner
 starts the compiles first, the top-level testbench's leading, and then the tests with the longest time limits, and it
 reuses unchanged objects through ccache when it is installed.
 

@@ -240,13 +240,12 @@ Implementation and sign-off
        section Synthesis and timing). Every path is timed, those across an engine's ports
        through its model. The buffering inside an engine does not see the load of the units around it, and the model
        is of the slow corner alone, so the figures of the boundary paths are those of the model.
-   * - ``make test BUILD=large COVERAGE=1`` fails its two largest compiles by the time limit on a loaded machine.
-     - ``scripts/run_tests.py`` stops a testbench compile after 30 minutes. On commit 8416219, at a load average of about 35 on 8 cores,
-       the coverage builds of ``rsc_tb_top`` and ``rsc_dp_tb`` at ``STEPS`` = 2 took longer, so every top-level and
-       datapath test failed with ``compile timed out``. Finished under a limit of two hours on commit 8416219, the coverage build of
-       ``rsc_dp_tb`` with ``-GSTEPS=2`` took 1,286 s (Verilator 242 s, C++ 1,044 s). The limit in the script was
-       not changed. A large-build test registered with ``-GSTEPS=2`` now shares the build's own model, because
-       the runner drops a parameter that the build already sets.
+   * - The two largest compiles of ``make test BUILD=large COVERAGE=1`` can pass the compile time limit on a heavily
+       loaded machine.
+     - ``scripts/run_tests.py`` stops a testbench compile after an hour. On commit 8416219, at a load average of about
+       35 on 8 cores, the coverage builds of ``rsc_tb_top`` and ``rsc_dp_tb`` at ``STEPS`` = 2 each took more than 30
+       minutes. In another run on that commit, under a limit of two hours, the coverage build of ``rsc_dp_tb`` with
+       ``-GSTEPS=2`` took 1,286 s (Verilator 242 s, C++ 1,044 s).
    * - The units whose RTL took the ``STEPS`` parameter have no layout of their current RTL at ``STEPS`` = 1.
      - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
        iteration controller's layout top and the max-log-MAP recursion differ in logic from their last passing
