@@ -86,7 +86,7 @@ Each figure names the command that measured it, and a figure that was not measur
 | Area, standard cells before buffering and SRAM macros | none set | small build 509,859 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,190 cells (1.37 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 4,285,935 cells (56.14 mm^2) and 50 macros (5.93 mm^2), one max-log-MAP engine 186,222 cells (2.80 mm^2) beside one SOVA engine of 325,854 cells (3.83 mm^2), the engines from commit aeba0d2 | same runs |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build 99.2 % of lines (4,218 of 4,252) and 98.4 % of branches (2,335 of 2,373) over its 301 tests that ran to the end, small build 99.0 % (4,007 of 4,048) and 97.7 % (2,167 of 2,219) over 188, every cover point hit (140 on the large build, 103 on the small). The three listed known failures leave no coverage data | `bash .ci/run`, which runs `make test BUILD=large COVERAGE=1`, `BUILD=small` and `make coverage` |
 | CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 91 min 44 s on 8 cores beside synthesis and gate-level runs (load average up to 34), failed only in the mutants step, where m005 and m006 passed the runner's 30-minute limit. Lint, elab, formal, coverage and the tests passed: large build 301 passed and 2 known failures, small build 188 passed and 1 known failure. The top-level testbench's coverage compile of the large build took 1,643 s of its 1,800 s limit | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | at one step a clock every unit of Implementation, section Layout passes. On this tree the frame synchronizer passes (3.686 ns setup slow, 0.095 ns hold fast, 30,503 nets routed). On commit c074434: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on the commits given in Implementation, section Layout results, worst setup slack 0.866 ns (output packer, commit 0bbcac5) and worst hold slack 0.010 ns (encoder, fast corner, commit f426f43); the units whose RTL took the `STEPS` parameter were not laid out again at `STEPS` = 1. At two steps a clock, on commit 928ee7d, the hard decision traceback (0.670 ns, 0.074 ns), the output calculation (4.028, 0.163) the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass, the iteration controller was not finished, while the metric manager (74,641 cells on commit 928ee7d), the reliability update (detailed routing did not converge) and the max-log-MAP recursion (a port-to-port path misses setup) have no layout, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"` and `make pnr DESIGN=<unit> DESIGN_PARAMS="STEPS 2"` (Implementation, section Two steps a clock), then `python3 scripts/pnr_table.py` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | at one step a clock every unit of Implementation, section Layout passes. On this tree the frame synchronizer passes (3.686 ns setup slow, 0.095 ns hold fast, 30,503 nets routed). On commit c074434: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on the commits given in Implementation, section Layout results, worst setup slack 0.866 ns (output packer, commit 0bbcac5) and worst hold slack 0.010 ns (encoder, fast corner, commit f426f43); the units whose RTL took the `STEPS` parameter have no layout of their current RTL at `STEPS` = 1. At two steps a clock, on commit 928ee7d, the hard decision traceback (0.670 ns, 0.074 ns), the output calculation (4.028, 0.163) the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass, the iteration controller was not finished, while the metric manager (74,641 cells on commit 928ee7d), the reliability update (detailed routing did not converge) and the max-log-MAP recursion (a port-to-port path misses setup) have no layout, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"` and `make pnr DESIGN=<unit> DESIGN_PARAMS="STEPS 2"` (Implementation, section Two steps a clock), then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
