@@ -691,7 +691,7 @@ measured on commit 928ee7d, as were the figures of the runs that this section de
    * - ``rsc_qpp_gen_pnr``, S = 8
      - 1,582
      - 6,709
-     - not finished, see Known issues
+     - passes, see Layout results
    * - ``rsc_iter_ctrl_pnr``, S = 2
      - 3,554
      - 5,391
@@ -720,9 +720,9 @@ The worst path from a register has 0.961 ns, to the ``read_metric`` port. A layo
 meet setup, so the run was stopped. In the engine ``nu`` comes from a register.
 
 The output calculation's 5,040 cells need 195 % of the core of its 240 um die at ``STEPS`` = 2, so that run gets a
-480 um die (``DIE_SIDE_rsc_output_calc_steps2``). The QPP generator's 6,709 cells at ``STEPS`` = 2, four times its count at one
-step, filled 66 % of the core of a 380 um die in global placement, close to the 77 % at which its detailed routing had
-stalled at one step. That run was stopped, and the unit gets a 480 um die at two steps a clock.
+480 um die (``DIE_SIDE_rsc_output_calc_steps2``). The QPP generator also gets a 480 um die at two steps a clock,
+because its 6,709 cells, four times its count at one step, filled 66 % of the core of a 380 um die in global placement,
+close to the 77 % at which its detailed routing stalled at one step.
 
 Layout results
 ~~~~~~~~~~~~~~
