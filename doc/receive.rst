@@ -277,6 +277,9 @@ expected record sequence and the LLR contents of every frame from the rules of t
 A consumer model reads every frame through the decoder port and compares it with the expected contents. The bound
 checkers ``rsc_ingress_chk``, ``rsc_frame_sync_chk`` and ``rsc_llr_store_chk`` check the stream rules, the pair
 buffer, the event queue and record queue limits, frame lengths, deskew limits and buffer ownership in every test.
+``rsc_frame_sync_chk`` also keeps its own queue of the synchronizer's decisions. The writer must hold every decided event
+until it reaches that event's marker, and every record must arrive in decision order with the flags, slot, generation
+and ``N`` of the decision that started its frame.
 
 All cases use ``K = 64`` at rate 1/2 (``N = 136``), except ``rx_clean`` with ``K = 512`` (``N = 1,032``) and the two
 slot change cases, whose slots have ``K`` of 288, 300 and 276 (``N`` of 584, 608 and 560).

@@ -797,9 +797,9 @@ Cover module                            Points
                                         an encoder data read, a decoder data write and a completion write
 ``rsc_sync_fsm_cov``                    every state transition, reacquisition after a loss, the flywheel, slip, loss
                                         and inversion events, a slip of 1 to 7 symbols either way
-``rsc_sync_writer_cov``                 two boundary events queued, a loss reached with a capture behind it, a frame
-                                        closed early and followed by a captured frame, also of a longer and of a
-                                        shorter ``N``
+``rsc_sync_writer_cov``                 two boundary events queued, a loss reached with a capture behind it, an event
+                                        decided in the step that reaches the queued one, a frame closed early and
+                                        followed by a captured frame, also of a longer and of a shorter ``N``
 ``rsc_llr_store_cov``                   a marker held while the store waits for a free buffer (the ping-pong swap)
 ``rsc_inner_sched_cov``                 a segment whose owned channel values are all erasures, and at two steps a
                                         clock a lane's known start and its stream end on either step and a lane's

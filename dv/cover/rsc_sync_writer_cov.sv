@@ -5,6 +5,7 @@ module rsc_sync_writer_cov
 (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  event_valid,
     input logic                  pending_next,
     input logic                  reached,
     input sync_event_t           held,
@@ -19,6 +20,10 @@ module rsc_sync_writer_cov
   cover property (@(posedge clk) disable iff (!rst_n) pending_next);
   c_loss_then_capture :
   cover property (@(posedge clk) disable iff (!rst_n) reached && held.loss && pending_next);
+
+  // New event decided in the step that reaches the head
+  c_event_on_reach :
+  cover property (@(posedge clk) disable iff (!rst_n) reached && event_valid);
 
   // Frame closed early, then the next frame's attributes taken
   c_pad_then_capture :
@@ -35,6 +40,7 @@ endmodule
 bind rsc_sync_writer rsc_sync_writer_cov u_rsc_sync_writer_cov (
     .clk         (clk),
     .rst_n       (rst_n),
+    .event_valid (event_valid),
     .pending_next(pending_next),
     .reached     (reached),
     .held        (held),
