@@ -10,9 +10,8 @@ FORMAL_SVA_OUT ?= $(FORMAL_OUT)/sva
 
 # Run the default tasks of every proof, FORMAL_PARALLEL at a time, and list each property's
 # verdict. A task still running after FORMAL_TASK_TIMEOUT seconds is stopped and fails. Each
-# task gets its own work folder with -d and so its own status database: with --prefix the tasks
-# of one file share a database, and a task started with -f empties it when no other task of
-# that file holds it open, which drops the verdicts of the tasks that have already ended.
+# task runs in its own folder (-d) and so keeps its own status database. Tasks that share one
+# lose verdicts, because sby -f empties the database when no other task holds it open.
 FORMAL_PARALLEL ?= 4
 FORMAL_TASK_TIMEOUT ?= 3600
 
