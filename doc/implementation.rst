@@ -1085,13 +1085,11 @@ FAIL and the reason in its result column, and the script then exits with an erro
      - 928ee7d
 
 The table is from ``python3 scripts/pnr_table.py`` on the finished runs, apart from the last column, which names the
-commit that each run was made on. The metric manager's detailed routing was
-stopped once during its antenna repair and then run again from its global route with the flow's ``do-5_2_route`` and
-``do-finish`` steps, and its floorplan has the core 17.5 um inside the die rather than 20 um. The iteration controller
-passes with the floorplan described above, after two runs on a 1,620 um die in three macro columns had failed in hold
-repair and in global routing. The output packer and the LLR store register their memory read data and parity results
-before they leave the unit. The register file passes with one of its four slots, after a hold repair that added 6,632
-buffers at a 0.2 ns margin (commit 46c3e46). The reliability update passes with a core at 25 % utilization, a placement
+commit that each run was made on. The metric manager's figures come from a detailed routing run from its global
+route with the flow's ``do-5_2_route`` and ``do-finish`` steps, and its floorplan has the core 17.5 um inside the die
+rather than 20 um. The iteration controller passes with the floorplan described above. On a 1,620 um die with three
+macro columns it fails in hold repair and in global routing. The output packer and the LLR store register their memory
+read data and parity results before they leave the unit. The register file passes with one of its four slots. The reliability update passes with a core at 25 % utilization, a placement
 density of 0.4 and the output packer's layer settings, because each bit of ``xchg_delta`` and ``xchg_win`` drives every
 stage of its state and crowds Metal2 around those nets. At the defaults its detailed routing still had 7,215
 violations after the second pass (commit df8ddae).
