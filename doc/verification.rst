@@ -903,7 +903,9 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 41 one-line RTL faults drawn by ``dv/mutants/draw_mutants.py`` across the units,
 each with its old text, its new text and the test that must catch it. The faults are deliberate test bugs.
 ``make mutants`` applies each row to a copy of the RTL and runs that test, and the RTL holds no switch for any of
-them. A mutant is killed only by a check of the test or by its cycle watchdog. A survivor must be proved equivalent
+them. It runs a mutant on the small build where the test is registered for it, runs half as many mutants at a time
+as the machine has cores, and stops a mutant after an hour, its testbench compile included. A mutant is killed only
+by a check of the test or by its cycle watchdog, and a mutant stopped by the time limit fails the target. A survivor must be proved equivalent
 with eqy (``dv/mutants/equivalent.tsv`` names the proof) or be one of at most two waived with a reason in
 ``dv/mutants/waivers.tsv``. Until then it is listed with its reason in ``dv/mutants/known_survivors.tsv`` and in Known
 issues. The README's Results table gives the latest run.
@@ -974,9 +976,7 @@ m044  ``rsc_ram_cell``        size check refuses the 1024-word single-port   ``r
 The line of m044 is part of the condition of the elaboration ``$error`` in ``rsc_ram_cell``, in a block that holds
 nothing else. The testbench compile turned the ``$error`` into a warning and ``ram_wrapper`` passed. On a copy with
 the fault, ``make lint-small`` and ``make lint-large`` stop on it (Verilator ``USERERROR``), and so do ``slang`` and
-the ``read_slang`` step that synthesis and eqy use, so the row does not build and left the table. The testbench
-compiles of the six took 56 to 290 s at a load average of 30 to 40, far inside the runner's limit of 30 minutes a
-mutant.
+the ``read_slang`` step that synthesis and eqy use, so the row does not build and left the table.
 
 Row m045 replaces m044. It was drawn with the command above and ``--count 1`` in place of ``--count 6``, as the
 replacements m031 and m032 were drawn with ``--count 1``, and a draw of one row takes it from control logic. The row
