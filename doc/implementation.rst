@@ -1185,54 +1185,43 @@ CI time
 -------
 
 ``bash .ci/run`` runs ``make ci``, which starts lint, test on both builds with coverage, elab, formal and mutants side
-by side, and then coverage. The target is half an hour.
+by side, and then coverage. The target is half an hour. The large build's tests are the longest chain, so they run
+with one slot per core and the small build's with half as many. Lint, elab, formal and the mutants run at a lower
+priority (``nice`` 10) and take the cores that the tests leave idle. A testbench compile, a formal task and a mutant
+are each stopped after an hour.
 
-The run of commit 0c90da6, the first with the max-log-MAP tests, took 50 min 58 s on 8 cores with 122 minutes of user and 9 minutes of
-system CPU time, while both builds' synthesis, the gate-level compile, two layouts and the reference model's curves
-shared the machine. Lint, elab, formal (every proof) and mutants (32 killed, 1 proved equivalent, 2 waived) passed.
-The tests passed 174 of the large build and 167 of the small build, each with one known failure, and failed
-``top_reg_reset`` on both builds, because the test still expected the one-bit ``RULE`` field in ``SLOT_OPTIONS``. The
-test was then changed to the two-bit ``ALGORITHM`` field of the Interface specification and passes on both builds, and
-the full run was not repeated. The coverage step failed only because that test left no coverage data, and it gave
-99.0 % of lines and 98.2 % of branches on both builds with every cover point hit. From its CPU time the run is
-estimated at about 66 minutes on 2 cores, and this was not measured.
+The run of commit e107d4e, with no other build on the 8-core machine, passed in 69 min 51 s and used 486 minutes of
+user and 21 minutes of system CPU time. The table gives the time at which each step ended.
 
-The run of commit 95e65cd, which has the tests in class methods, took 28 min 16 s on 8 cores with 70 minutes of user and 7 minutes of system CPU time, and it
-passed. Other engineers' builds and two layouts shared the machine, and its one-minute load average was 9 to 57 (mean
-37) over the run. It passed 139 tests of the large build and 132 of the small build, each with one known failure, and
-the mutants gave 27 killed, 1 proved equivalent and 2 waived. On 2 cores it is estimated at about 39 minutes from its
-CPU time, and this was not measured (see Known issues). A run of commit 5c5b6cb, before the last change to
-``dv/tb/rsc_tb_fw.svh``, took 52 min 12 s at a mean load average of 40, with 82 minutes of CPU time, and failed because
-the mutant runner's 30-minute limit stopped ``m004`` and ``m005`` while their testbenches were still compiling. A run of
-commit a53e3c4 beside unit layouts took 27 min 51 s with 167 minutes of CPU time. A run of commit 032494a, just
-before the tests moved into class methods, on the same machine in the same hour, was stopped after 40 minutes, after
-the kernel had ended the compile of the top-level testbench's 61 MB file for lack of memory (``cc1plus`` at 6.3 GB), so
-it gives no time.
+========================  ===========  ==================================================================
+Step                      Ended (s)    Result
+========================  ===========  ==================================================================
+test, small build         2,107        188 passed, 1 known failure
+lint                      3,601        pass
+elab                      3,709        pass
+test, large build         3,740        301 passed, 2 known failures
+coverage                  3,767        pass, every cover point hit
+mutants                   3,933        38 killed, 1 proved equivalent, 2 waived
+formal                    4,179        671 of 671 proved in 36 tasks
+========================  ===========  ==================================================================
 
-The table gives the largest generated C++ file of each testbench and its compile time (Verilator and C++) in the
-coverage builds of ``bash .ci/run``, before the change (the stopped run of commit 032494a) and after it (the run of
-commit 95e65cd). The
-times depend mostly on the load, which was lower at the start of the stopped run.
+The tests' own run times add up to 20,016 s on the large build, 16,150 s of them in top-level tests, and 5,745 s on
+the small build. The table gives each testbench's coverage compile in that run, Verilator and C++, and its largest
+generated C++ file. Verilator runs mostly on one core, so its part of the large build's top-level and datapath
+compiles sets the start of most of that build's tests.
 
-=============  ======================  ====================  =========================  ========================
-Testbench      Largest before (MB)     Largest after (MB)    Compile before (s)         Compile after (s)
-=============  ======================  ====================  =========================  ========================
-top level      61.4 large, 61.3 small  2.3 large, 2.0 small  2,194 large, small killed  1,075 large, 1,027 small
-register file  8.0                     1.9                   195 large, 187 small       331 large, 329 small
-control path   32.3                    0.8                   654 large, 816 small       234 large, 252 small
-datapath       1.8 large, 1.3 small    1.8 large, 1.3 small  359 large, 250 small       741 large, 576 small
-SISO engine    0.7                     0.7                   97 large, 178 small        254 large, 348 small
-receive path   0.2 large, 0.4 small    0.2 large, 0.4 small  34 large, 33 small         121 large, 112 small
-encoder        0.3                     0.3                   36 large, 36 small         129 large, 125 small
-RAM wrapper    0.4                     0.4                   55 large, 125 small        136 large, 133 small
-=============  ======================  ====================  =========================  ========================
-
-The top-level testbench's compile of the small build without coverage was timed on commits 032494a and 95e65cd side by
-side on 3 cores
-with ccache disabled (``CCACHE_DISABLE=1 python3 scripts/run_tests.py --build small --test top_reg_reset --jobs 3``).
-Before the change it took 731 s with 388 s of user CPU time and 5.6 GB of memory in one compiler process, and after
-it 193 s with 251 s and 0.6 GB. Its largest file went from 54.4 MB to 1.0 MB. The register file testbench without
-coverage compiled in 562 s before and 234 s after (``make test BUILD=small``, load average about 45).
+=================  ============================  ============================  ==================
+Testbench          Large build (s)               Small build (s)               Largest file (MB)
+=================  ============================  ============================  ==================
+top level          1,638 (Verilator 707)         907 (Verilator 192)           2.70 large, 2.09 small
+datapath           1,294 (Verilator 684)         491 (Verilator 127)           2.37 large, 1.30 small
+SISO engine        400 (Verilator 72)            162 (Verilator 37)            1.56 large, 0.72 small
+max-log-MAP        294 (Verilator 42)            156 (Verilator 21)            1.10 large, 0.83 small
+register file      273 (Verilator 13)            279 (Verilator 17)            1.88
+RAM wrapper        248 (Verilator 50)            79 (Verilator 9)              2.49 large, 0.52 small
+control path       167 (Verilator 15)            123 (Verilator 13)            0.81
+receive path       130 (Verilator 9)             101 (Verilator 5)             0.39 large, 0.25 small
+=================  ============================  ============================  ==================
 
 Adding files and tests
 ----------------------

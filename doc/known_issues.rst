@@ -225,14 +225,14 @@ Implementation and sign-off
      - One 256x64 macro and a column of 129 parity flops would take about 0.04 mm^2 less per bank (0.15 mm^2 for the
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
-   * - CI misses its half hour, and its run of this tree failed in the mutants step by the time limit alone.
-     - ``bash .ci/run`` took 91 min 44 s on 8 cores beside synthesis of the large build and the gate-level compile of
-       the small build, at a load average of up to 34. ``m005`` and ``m006`` passed the mutant runner's 30-minute limit,
-       so ``make mutants`` failed. Both were killed when run again alone on the same tree
-       (``python3 dv/mutants/run_mutants.py --ids m005,m006 --parallel 2``). Lint, elab, formal, coverage and the tests
-       of both builds passed. The coverage build of the large build's top-level testbench took 1,643 s of the 1,800 s
-       compile limit, so a more loaded machine can fail it by time alone. The time of CI on an idle machine and on 2
-       cores was not measured on this tree.
+   * - CI misses its half hour.
+     - ``bash .ci/run`` on commit e107d4e took 69 min 51 s on 8 cores with no other build on the machine, and passed.
+       It used 486 minutes of user and 21 minutes of system CPU time, so the cores were busy for nearly the whole run,
+       and only less work, not another order of the steps, would shorten it. The large build's top-level tests take
+       16,150 s of its 20,016 s of test time, and the coverage compile of its top-level testbench takes 1,638 s, of
+       which Verilator takes 707 s on one core. On 2 cores the run is estimated at about four hours from its CPU time,
+       and this was not measured. A testbench compile or a mutant stops after an hour, so a more heavily loaded
+       machine can fail CI by time alone.
    * - The large build is synthesized and timed in three runs, not as one netlist.
      - The one-step large build of 1.7 million cells took 6.1 GB in OpenROAD on commit df8ddae, so its four million cells at two steps
        are estimated at about 15 GB, more than a shared machine leaves free. ``make synth BUILD=large`` therefore maps
@@ -240,12 +240,6 @@ Implementation and sign-off
        section Synthesis and timing). Every path is timed, those across an engine's ports
        through its model. The buffering inside an engine does not see the load of the units around it, and the model
        is of the slow corner alone, so the figures of the boundary paths are those of the model.
-   * - The two largest compiles of ``make test BUILD=large COVERAGE=1`` can pass the compile time limit on a heavily
-       loaded machine.
-     - ``scripts/run_tests.py`` stops a testbench compile after an hour. On commit 8416219, at a load average of about
-       35 on 8 cores, the coverage builds of ``rsc_tb_top`` and ``rsc_dp_tb`` at ``STEPS`` = 2 each took more than 30
-       minutes. In another run on that commit, under a limit of two hours, the coverage build of ``rsc_dp_tb`` with
-       ``-GSTEPS=2`` took 1,286 s (Verilator 242 s, C++ 1,044 s).
    * - The units whose RTL took the ``STEPS`` parameter have no layout of their current RTL at ``STEPS`` = 1.
      - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
        iteration controller's layout top and the max-log-MAP recursion differ in logic from their last passing
@@ -276,12 +270,6 @@ Implementation and sign-off
      - Its run of ``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"`` was stopped in global placement and
        has not been finished. The floorplan of its 16 dual-port extrinsic macros (Implementation, section Macro
        floorplans) has therefore not been through a finished run.
-   * - The mutants can fail CI on a loaded machine by their time limit alone.
-     - ``run_mutants.py`` stops a mutant after 30 minutes, its testbench compile included, and runs four at a time at a
-       lower priority beside the test compiles. In the run of commit 5c5b6cb (load average
-       up to 61) ``m004`` and ``m005`` were stopped while their testbenches compiled, so ``make mutants`` failed. Both
-       were killed in the run of commit 95e65cd and in the stopped run of commit 032494a. In the CI run of this tree ``m005`` and ``m006`` were
-       stopped by the limit and were killed when run again alone.
    * - The register file testbench draws other random configurations in its coverage build than without coverage,
        for the same seed.
      - ``regfile_slot`` at ``SEED=1`` on the small build makes 9,457 checks with coverage and 9,029 without, on

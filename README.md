@@ -57,7 +57,7 @@ You need GNU make, gcc, Verilator 5.052, slang, Yosys with the slang frontend, S
 
 ## Results
 
-Each figure names the command that measured it, and a figure that was not measured on this tree names the commit it was measured on. A target is the requirement's figure. The Implementation guide explains the runs.
+Each figure names the command that measured it, and a figure measured on other RTL names its commit. A figure without a commit is of this tree's RTL: the test, throughput, coverage, formal, mutant and CI figures come from the run of `bash .ci/run` on commit e107d4e, after which only documents changed, and the synthesis, layout and gate-level figures from runs of commit 063b8f6, whose RTL is the same. A target is the requirement's figure. The Implementation guide explains the runs.
 
 | figure | target | result | measured by |
 |---|---|---|---|
@@ -80,12 +80,12 @@ Each figure names the command that measured it, and a figure that was not measur
 | Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | none set | 0.57 dB (whole frame 13.60 dB), measured on commit ab57aae | same runs |
 | Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | at most the damaged frame lost and relock at the next marker in 99 % of trials, at the Eb/N0 of the model's BER of 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB, measured on commit b5b3444 | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Bounded recovery, cycles from an abort, AXI error response or parity error to the completion write and the next descriptor fetch | completion written and ready again within 256 cycles | at most 176 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests on commit c2fa031, which counted parity cases from the flip, at most 77 cycles (large build) and 85 cycles (small build) from the failing read in `top_parity` with seeds 1 to 10, measured on commit 20fbf91 | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity`, `make test BUILD=large TEST=top_parity SEED=n` and `BUILD=small`, n = 1 to 10 |
-| Formal properties (interleaver banks and ports, one and two steps a clock, normalization, metric manager against single steps, completion progress) | all proved | 671 of 671 proved, unbounded (interleaver 67, metric manager 186, max-log-MAP recursion 405, job engine 13), 36 tasks in 3,637 s with 4 at a time beside the rest of CI; the two-step metric manager tasks hold under three lemmas that no task proves (Known issues) | `make formal` (run by `bash .ci/run`) |
-| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 41 faults, 24 drawn in control logic and 17 in other logic: 38 killed, 1 proved equivalent with eqy and 2 waived with a reason, so none survives. In the CI run of this tree 36 were killed and m005 and m006 were stopped by the runner's 30-minute limit on the loaded machine; both were killed when run again alone on the same tree. The rows whose lines moved into `rsc_acs` or changed with the `STEPS` parameter follow their new text | `make mutants` (run by `bash .ci/run`), and `python3 dv/mutants/run_mutants.py --ids m005,m006 --parallel 2` for m005 and m006 |
+| Formal properties (interleaver banks and ports, one and two steps a clock, normalization, metric manager against single steps, completion progress) | all proved | 671 of 671 proved, unbounded (interleaver 67, metric manager 186, max-log-MAP recursion 405, job engine 13), 36 tasks in 4,137 s with 4 at a time at a lower priority beside the rest of CI; the two-step metric manager tasks hold under three lemmas that no task proves (Known issues) | `make formal` (run by `bash .ci/run`) |
+| Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 41 faults, 24 drawn in control logic and 17 in other logic: 38 killed, 1 proved equivalent with eqy and 2 waived with a reason, so none survives. The rows whose lines moved into `rsc_acs` or changed with the `STEPS` parameter follow their new text | `make mutants` (run by `bash .ci/run`) |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.100 ns, no failing path, max-log-MAP recursions 7.729 ns; large build at two steps a clock 2.634 ns, no failing path, on the max-log-MAP recursions, with the SOVA radix-4 add-compare-select at 5.974 ns, the register exchange at 7.082 ns (reliability update) and 8.487 ns (hard decisions) and the rest of the build at 6.236 ns, timed in split runs with the engine runs on commit aeba0d2 (Implementation, section Synthesis and timing) | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 509,859 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,190 cells (1.37 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 4,285,935 cells (56.14 mm^2) and 50 macros (5.93 mm^2), one max-log-MAP engine 186,222 cells (2.80 mm^2) beside one SOVA engine of 325,854 cells (3.83 mm^2), the engines from commit aeba0d2 | same runs |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build 99.2 % of lines (4,218 of 4,252) and 98.4 % of branches (2,335 of 2,373) over its 301 tests that ran to the end, small build 99.0 % (4,007 of 4,048) and 97.7 % (2,167 of 2,219) over 188, every cover point hit (140 on the large build, 103 on the small). The three listed known failures leave no coverage data | `bash .ci/run`, which runs `make test BUILD=large COVERAGE=1`, `BUILD=small` and `make coverage` |
-| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 91 min 44 s on 8 cores beside synthesis and gate-level runs (load average up to 34), failed only in the mutants step, where m005 and m006 passed the runner's 30-minute limit. Lint, elab, formal, coverage and the tests passed: large build 301 passed and 2 known failures, small build 188 passed and 1 known failure. The top-level testbench's coverage compile of the large build took 1,643 s of its 1,800 s limit | `bash .ci/run`, which runs `make ci` |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build 99.2 % of lines (4,218 of 4,252) and 98.4 % of branches (2,335 of 2,373) over its 301 tests that ran to the end, small build 99.0 % (4,007 of 4,048) and 97.7 % (2,167 of 2,219) over 188, every cover point hit (141 on the large build, 104 on the small). The three listed known failures leave no coverage data | `bash .ci/run`, which runs `make test BUILD=large COVERAGE=1`, `BUILD=small` and `make coverage` |
+| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 69 min 51 s on 8 cores with no other build on the machine, passed, with 486 min of user and 21 min of system CPU time, so missed (Known issues). Large build 301 passed and 2 known failures, small build 188 passed and 1 known failure | `bash .ci/run`, which runs `make ci` |
 | Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | at one step a clock every unit of Implementation, section Layout passes. On this tree the frame synchronizer passes (3.686 ns setup slow, 0.095 ns hold fast, 30,503 nets routed). On commit c074434: the job engine (3.825 ns setup slow, 0.062 ns hold fast), the register file (3.274, 0.080), the AXI manager (5.829, 0.097), the max-log-MAP LLR stage (5.257, 0.124) and buffer (2.362, 0.204, the buffer module of the window banks, alpha and output buffers). The other units passed on the commits given in Implementation, section Layout results, worst setup slack 0.866 ns (output packer, commit 0bbcac5) and worst hold slack 0.010 ns (encoder, fast corner, commit f426f43); the units whose RTL took the `STEPS` parameter have no layout of their current RTL at `STEPS` = 1. At two steps a clock, on commit 928ee7d, the hard decision traceback (0.670 ns, 0.074 ns), the output calculation (4.028, 0.163) the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass, the iteration controller was not finished, while the metric manager (74,641 cells on commit 928ee7d), the reliability update (detailed routing did not converge) and the max-log-MAP recursion (a port-to-port path misses setup) have no layout, see known issues | `make pnr DESIGN=<unit>` for each unit of Implementation, section Layout, `make pnr DESIGN=rsc_dec_mem DESIGN_PARAMS="S 8 DEPTH 33"` and `make pnr DESIGN=<unit> DESIGN_PARAMS="STEPS 2"` (Implementation, section Two steps a clock), then `python3 scripts/pnr_table.py` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
