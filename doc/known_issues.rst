@@ -231,8 +231,9 @@ Implementation and sign-off
        and only less work, not another order of the steps, would shorten it. The large build's top-level tests take
        16,150 s of its 20,016 s of test time, and the coverage compile of its top-level testbench takes 1,638 s, of
        which Verilator takes 707 s on one core. On 2 cores the run is estimated at about four hours from its CPU time,
-       and this was not measured. A testbench compile or a mutant stops after an hour, so a more heavily loaded
-       machine can fail CI by time alone.
+       and this was not measured. A testbench compile, a formal task or a mutant stops after an hour, so a more
+       heavily loaded machine can fail CI by time alone. In that run, at the lower priority, the datapath testbench
+       compile of mutant ``m005`` took 1,967 s and the formal task ``map/backward_handover`` 1,942 s.
    * - The large build is synthesized and timed in three runs, not as one netlist.
      - The one-step large build of 1.7 million cells took 6.1 GB in OpenROAD on commit df8ddae, so its four million cells at two steps
        are estimated at about 15 GB, more than a shared machine leaves free. ``make synth BUILD=large`` therefore maps
