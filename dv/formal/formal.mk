@@ -19,7 +19,7 @@ formal:
 	@command -v sby > /dev/null || { echo "FAIL: sby not found"; exit 1; }
 	@mkdir -p $(FORMAL_OUT)
 	@for job in $(FORMAL_JOBS); do \
-		rm -rf $(FORMAL_OUT)/$$job $(FORMAL_OUT)/$$job"_"*; \
+		rm -rf $(FORMAL_OUT)/$$job"_"*; \
 		sby --dumpdefaults dv/formal/$$job.sby | sed "s/^/$$job /"; \
 	done > $(FORMAL_OUT)/tasks.txt
 	@echo "formal: $$(wc -l < $(FORMAL_OUT)/tasks.txt) tasks, $(FORMAL_PARALLEL) at a time, logs in $(FORMAL_OUT)"
