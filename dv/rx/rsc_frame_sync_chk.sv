@@ -57,27 +57,17 @@ module rsc_frame_sync_chk
   localparam int unsigned RECORD_INDEX_W = $clog2(RECORD_DEPTH);
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
 
-  typedef struct packed {
-    logic loss;
-    logic inverted;
-    logic flywheel;
-    logic [SLOT_W-1:0] slot;
-    logic [GEN_W-1:0] generation;
-    logic [N_W-1:0] n;
-    logic [W_W-1:0] w;
-  } decision_t;
-
   logic [EVENT_COUNT_W-1:0] outstanding;
   logic [EVENT_COUNT_W-1:0] outstanding_next;
   logic [EVENT_DEPTH-1:0][SYNC_LEAD_W-1:0] steps_left;
   logic [EVENT_DEPTH-1:0][SYNC_LEAD_W-1:0] steps_next;
   logic due;
 
-  decision_t decisions[RECORD_DEPTH];
+  sync_event_t decisions[RECORD_DEPTH];
   logic [RECORD_INDEX_W-1:0] head_index;
   logic [RECORD_INDEX_W-1:0] tail_index;
   logic [RECORD_COUNT_W-1:0] records;
-  decision_t head;
+  sync_event_t head;
   logic recorded;
   int unsigned written;
 
@@ -110,7 +100,7 @@ module rsc_frame_sync_chk
     end
   end
 
-  // Queue the fields of every capture and loss in decision order
+  // Queue every capture and loss in decision order
   assign recorded = event_valid && (event_in.capture || event_in.loss);
   assign head = decisions[head_index];
 
@@ -121,15 +111,7 @@ module rsc_frame_sync_chk
       records <= '0;
     end else begin
       if (recorded) begin
-        decisions[tail_index] <= '{
-            loss: event_in.loss,
-            inverted: event_in.inverted,
-            flywheel: event_in.flywheel,
-            slot: event_in.slot,
-            generation: event_in.generation,
-            n: event_in.n,
-            w: event_in.w
-        };
+        decisions[tail_index] <= event_in;
         tail_index <= tail_index + RECORD_INDEX_W'(1);
       end
       if (rec_push) begin
