@@ -631,11 +631,12 @@ within 256 cycles, provided memory answers within 40 cycles and the modulator ac
 
 An abort or a parity error during an ENCODE job ends a stream frame that has started with an end beat, which has
 ``m_mod_tlast`` and ``m_mod_tuser`` set and ``m_mod_tdata`` 0 and carries no code bit. An abort takes effect on the
-stream in the second cycle after its access cycle. A beat already presented is completed first. If the error comes
-before the first beat, no beat is sent. The encoder reads all of its data before the first beat, so a bus error never
-ends a frame that has started. When the abort takes effect once the frame's last beat has been presented, the frame
-ends with that beat as usual, without an end beat and with ``m_mod_tuser`` 0, and the job still completes with
-ABORTED. The encoder sends the receive path's marker (``MARKER_LO`` and ``MARKER_HI``), latched at the start of the job.
+stream at the end of the second cycle after its access cycle, so a beat presented in that cycle or earlier is completed
+first. If the error comes before the first beat, no beat is sent. The encoder reads all of its data before the first
+beat, so a bus error never ends a frame that has started. When the abort takes effect once the frame's last beat has
+been presented, the frame ends with that beat as usual, without an end beat and with ``m_mod_tuser`` 0, and the job
+still completes with ABORTED. The encoder sends the receive path's marker (``MARKER_LO`` and ``MARKER_HI``), latched at
+the start of the job.
 
 Legal block sizes
 -----------------
