@@ -57,7 +57,7 @@ You need GNU make, gcc, Verilator 5.052, slang, Yosys with the slang frontend, S
 
 ## Results
 
-Each figure names the command that measured it, and a figure measured on other RTL names its commit. A figure without a commit is of this tree's RTL: the test, throughput, coverage, formal, mutant and CI figures come from the run of `bash .ci/run` on commit e107d4e, after which only documents changed, and the synthesis, layout and gate-level figures from runs of commit 063b8f6, whose RTL is the same. A target is the requirement's figure. The Implementation guide explains the runs.
+Each figure names the command that measured it, and a figure measured on other RTL names its commit. A figure without a commit is of this tree's RTL: the test, throughput, coverage, formal, mutant and CI figures come from the run of `bash .ci/run` on commit e107d4e, after which only documents, the frame synchronizer's bound checker in `dv/rx` and the formal target's removal of a folder it no longer makes changed, and the synthesis, layout and gate-level figures from runs of commit 063b8f6, whose RTL is the same. A target is the requirement's figure. The Implementation guide explains the runs.
 
 | figure | target | result | measured by |
 |---|---|---|---|
