@@ -177,6 +177,13 @@ GRT_LAYER_ADJUSTMENT_rsc_job_engine_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Meta
 CORE_UTILIZATION_rsc_rtu_pnr = 25
 PLACE_DENSITY_rsc_rtu_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_rtu_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
+# At two steps a clock its 38,459 cells at 25 % ended the third detailed routing pass with 16,586
+# violations, nearly all Metal2 spacing and shorts between packed cells, so they get a sparser core
+# and padding beside each cell in placement.
+CORE_UTILIZATION_rsc_rtu_pnr_steps2 = 20
+PLACE_DENSITY_rsc_rtu_pnr_steps2 = 0.45
+CELL_PAD_GLOBAL_rsc_rtu_pnr_steps2 = 2
+CELL_PAD_DETAIL_rsc_rtu_pnr_steps2 = 1
 
 # Max-log-MAP engine sub-units
 # The alpha buffer holds 32 entries of 131 bits in flops, 4,192 bits, above the flow's default
@@ -204,6 +211,8 @@ else
 export CORE_UTILIZATION ?= $(or $(call unit_setting,CORE_UTILIZATION),35)
 endif
 export PLACE_DENSITY ?= $(or $(call unit_setting,PLACE_DENSITY),0.6)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(or $(call unit_setting,CELL_PAD_GLOBAL),0)
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(or $(call unit_setting,CELL_PAD_DETAIL),0)
 
 # Global routing capacity
 # The platform holds back 5 % of every routing layer. A unit whose detailed routing starts with
