@@ -43,7 +43,11 @@ help:
 	@echo "make synth [BUILD=...]     synthesis to IHP SG13G2 cells, area by unit and timing at the slow corner"
 	@echo "make synth-timing          the timing step of make synth again, on its netlist"
 	@echo "make synth-engines         the engine runs and timing models of a split build (large)"
-	@echo "make pnr [DESIGN=...] [PNR_STEP=place]  OpenROAD flow from syn/config.mk, whole or up to a step"
+	@echo "make pnr [BUILD=...] [PNR_JOBS=n] [PNR_LIST=file]"
+	@echo "                           OpenROAD flow on every layout of syn/pnr_<BUILD>.list, then the results table"
+	@echo "make pnr DESIGN=... [DESIGN_PARAMS=...] [PNR_STEP=place]"
+	@echo "                           one layout, whole or up to a flow step"
+	@echo "make pnr-table [BUILD=...] results table of the layouts of the list"
 	@echo "make formal                SymbiYosys proofs"
 	@echo "make mutants               run every enabled mutant"
 	@echo "make ci                    lint, test on both builds with coverage, coverage, elab, formal, mutants"
@@ -187,16 +191,75 @@ synth-model:
 	python3 scripts/model_lef.py --lib $(SYNTH_DIR)/$(MODEL_MODULE).lib --lef $(SYNTH_DIR)/$(MODEL_MODULE).lef
 
 # Place and route with the stock flow
-DESIGN ?= rsc_top
-DESIGN_PARAMS ?= $(if $(filter rsc_top,$(DESIGN)),S 2)
+# Plain make pnr lays out every line of PNR_LIST, a layout top and its DESIGN_PARAMS, and DESIGN
+# names one layout. Each runs in a work folder named after the top and its parameters.
+DESIGN ?=
+DESIGN_PARAMS ?=
+PNR_LIST ?= syn/pnr_$(BUILD).list
+PNR_JOBS ?= 1
+PNR_CORES = $(or $(NUM_CORES),$(shell echo $$(( $$(nproc) > $(PNR_JOBS) ? $$(nproc) / $(PNR_JOBS) : 1 ))))
 # Flow target to stop at, such as place, or the whole flow when empty
 PNR_STEP ?=
-pnr:
+
+# Work folder, such as build/pnr/rsc_dec_mem-S8-DEPTH33 for DESIGN_PARAMS="S 8 DEPTH 33"
+pnr_suffix = $(if $(1),-$(word 1,$(1))$(word 2,$(1))$(call pnr_suffix,$(wordlist 3,$(words $(1)),$(1))))
+pnr_work = $(OUT)/pnr/$(1)$(call pnr_suffix,$(2))
+PNR_WORK = $(call pnr_work,$(DESIGN),$(DESIGN_PARAMS))
+
+# One line of the list, as make pnr-entry gets it from make pnr
+PNR_ENTRY ?=
+PNR_ENTRY_TOP = $(firstword $(PNR_ENTRY))
+PNR_ENTRY_PARAMS = $(wordlist 2,$(words $(PNR_ENTRY)),$(PNR_ENTRY))
+PNR_ENTRY_LOG = $(call pnr_work,$(PNR_ENTRY_TOP),$(PNR_ENTRY_PARAMS)).log
+PNR_DRY_RUN := $(findstring n,$(firstword -$(MAKEFLAGS)))
+
+# The flow is called by another name than $(MAKE), so that make -n prints its command. A dry run of
+# the flow would still read syn/config.mk, which writes into the work folder.
+FLOW_MAKE = $(MAKE)
+.PHONY: pnr-layout pnr-list pnr-entry pnr-table
+
+pnr: $(if $(DESIGN),pnr-layout,pnr-list)
+
+pnr-layout:
+	@test -n "$(DESIGN)" || { echo "FAIL: no DESIGN, the layout top to run"; exit 1; }
+	@test $$(( $(words $(DESIGN_PARAMS)) % 2 )) = 0 || \
+		{ echo "FAIL: DESIGN_PARAMS \"$(DESIGN_PARAMS)\" is not pairs of name and value"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "FAIL: no OpenROAD flow at $(FLOW_HOME)"; exit 1; }
-	@echo "pnr: $(DESIGN) ($(DESIGN_PARAMS)), work folder $(OUT)/pnr/$(DESIGN)"
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-		WORK_HOME=$(abspath $(OUT))/pnr/$(DESIGN) DESIGN_NAME=$(DESIGN) \
-		VERILOG_TOP_PARAMS="$(DESIGN_PARAMS)" $(PNR_STEP)
+	@echo "pnr: $(DESIGN)$(if $(DESIGN_PARAMS), ($(DESIGN_PARAMS))), work folder $(PNR_WORK)"
+	$(FLOW_MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		WORK_HOME=$(abspath $(PNR_WORK)) DESIGN_NAME=$(DESIGN) \
+		VERILOG_TOP_PARAMS="$(DESIGN_PARAMS)" $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES)) $(PNR_STEP)
+
+# Every layout of the list, PNR_JOBS at a time, then the results table
+# A layout whose flow fails does not stop the others, and make pnr fails at the end.
+pnr-list:
+	@test -f $(PNR_LIST) || { echo "FAIL: no layout list $(PNR_LIST)"; exit 1; }
+	@test -z "$(DESIGN_PARAMS)" || { echo "FAIL: DESIGN_PARAMS without DESIGN"; exit 1; }
+	@mkdir -p $(OUT)/pnr
+	@echo "pnr: every layout of $(PNR_LIST), $(PNR_JOBS) at a time, NUM_CORES=$(PNR_CORES) each, logs in $(OUT)/pnr"
+	@status=0; \
+	sed -e 's/#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$$//' -e '/^$$/d' $(PNR_LIST) | \
+		xargs -r -d '\n' -P $(PNR_JOBS) -I '{}' \
+		$(MAKE) --no-print-directory pnr-entry PNR_ENTRY='{}' NUM_CORES=$(PNR_CORES) || status=1; \
+	$(if $(PNR_STEP),,$(MAKE) --no-print-directory pnr-table || status=1;) \
+	echo "pnr: $(PNR_LIST) took $$(( SECONDS / 60 )) min $$(( SECONDS % 60 )) s"; \
+	if [ $$status != 0 ]; then echo "FAIL: pnr, see the FAIL lines above"; exit 1; fi
+
+pnr-entry:
+ifneq ($(PNR_DRY_RUN),)
+	$(MAKE) --no-print-directory pnr-layout DESIGN=$(PNR_ENTRY_TOP) DESIGN_PARAMS="$(PNR_ENTRY_PARAMS)"
+else
+	@start=$$SECONDS; \
+	echo "pnr: start $(PNR_ENTRY), log $(PNR_ENTRY_LOG)"; \
+	$(MAKE) --no-print-directory pnr-layout DESIGN=$(PNR_ENTRY_TOP) DESIGN_PARAMS="$(PNR_ENTRY_PARAMS)" \
+		> $(PNR_ENTRY_LOG) 2>&1 && code=0 || code=$$?; \
+	time="$$(( (SECONDS - start) / 60 )) min $$(( (SECONDS - start) % 60 )) s"; \
+	if [ $$code != 0 ]; then echo "FAIL: pnr $(PNR_ENTRY), flow failed after $$time, log $(PNR_ENTRY_LOG)"; exit 1; fi; \
+	echo "pnr: end $(PNR_ENTRY), flow passed after $$time"
+endif
+
+pnr-table:
+	python3 scripts/pnr_table.py --list $(PNR_LIST) --out $(OUT)
 
 # Gate-level checks of the small build's netlist from make synth BUILD=small
 GATE_NETLIST ?= $(OUT)/synth/small/rsc_top.v

@@ -84,12 +84,58 @@ def final_checks(path):
     return slack, nets
 
 
-def unit_row(out, unit):
-    work = os.path.join(out, "pnr", unit)
+class Layout:
+    """A layout top with its DESIGN_PARAMS and the work folder that make pnr gives it."""
+
+    def __init__(self, top, params, source):
+        self.top = top
+        self.params = params
+        self.source = source
+        self.error = None
+        if len(params) % 2:
+            self.error = f"{source}: DESIGN_PARAMS '{' '.join(params)}' is not pairs of name and value"
+        pairs = zip(params[0::2], params[1::2])
+        self.folder = top + "".join(f"-{name}{value}" for name, value in pairs)
+
+    def label(self):
+        return f"{self.top} ({' '.join(self.params)})" if self.params else self.top
+
+    def command(self):
+        params = f' DESIGN_PARAMS="{" ".join(self.params)}"' if self.params else ""
+        return f"make pnr DESIGN={self.top}{params}"
+
+
+def read_list(path):
+    """Layouts of a list such as syn/pnr_large.list, one a line, with # comments."""
+    layouts = []
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if words:
+            layouts.append(Layout(words[0], words[1:], f"{path}:{number}"))
+    return layouts
+
+
+def folder_layout(folder):
+    """Layout of a work folder found on disk, its parameters read back from the folder name."""
+    top, *parts = folder.split("-")
+    params = []
+    for part in parts:
+        match = re.fullmatch(r"([A-Za-z_]\w*?)(\d+)", part)
+        params += match.groups() if match else [part, "?"]
+    layout = Layout(top, params, folder)
+    if layout.folder != folder:
+        layout.folder = folder
+        layout.error = f"cannot read DESIGN_PARAMS from the folder name {folder}"
+    return layout
+
+
+def unit_row(out, layout):
+    work = os.path.join(out, "pnr", layout.folder)
+    unit = layout.top
     logs = os.path.join(work, "logs", PLATFORM, unit, "base")
     reports = os.path.join(work, "reports", PLATFORM, unit, "base")
     final = os.path.join(logs, "6_report.json")
-    row = {"unit": unit}
+    row = {}
     row["cells"] = synthesized_cells(os.path.join(reports, "synth_stat.txt"), unit)
     row["macros"] = int(read_metric(final, "finish__design__instance__count__macros"))
     row["area"] = float(read_metric(final, "finish__design__instance__area"))
@@ -116,8 +162,9 @@ def misses(row):
     return found
 
 
-def table_line(unit, row, problems):
-    target = f"`make pnr DESIGN={unit}`"
+def table_line(layout, row, problems):
+    unit = layout.label()
+    target = f"`{layout.command()}`"
     # Name a report by its file alone in the table
     short = [re.sub(r"\S*/([^/\s]+)", r"\1", problem) for problem in problems]
     result = "pass" if not problems else "FAIL: " + ", ".join(short)
@@ -134,11 +181,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", action="append",
                         help="OUT of the make pnr runs, repeated for runs in several folders (default build)")
-    parser.add_argument("units", nargs="*", help="DESIGN names, default every work folder")
+    parser.add_argument("--list",
+                        help="layout list such as syn/pnr_large.list, each of whose layouts must pass")
+    parser.add_argument("folders", nargs="*", help="work folders under OUT/pnr, default every one")
     args = parser.parse_args()
     outs = args.out or ["build"]
+    if args.list and args.folders:
+        parser.error("give either --list or work folders")
 
-    # Find each unit's work folder, the first OUT that holds one
+    # Find each work folder, the first OUT that holds one
     found = {}
     for out in outs:
         folder = os.path.join(out, "pnr")
@@ -146,27 +197,40 @@ def main():
         for name in sorted(names):
             if os.path.isdir(os.path.join(folder, name)):
                 found.setdefault(name, out)
-    units = args.units or sorted(found)
-    if not units:
-        print(f"FAIL: no layouts under {', '.join(outs)}")
+
+    # Take the layouts from the list, or else from the folders
+    if args.list:
+        try:
+            layouts = read_list(args.list)
+        except ReportError as error:
+            print(f"FAIL: {error}")
+            return 1
+        where = args.list
+    else:
+        layouts = [folder_layout(name) for name in (args.folders or sorted(found))]
+        where = ", ".join(outs)
+    if not layouts:
+        print(f"FAIL: no layouts in {where}")
         return 1
 
-    # Read every unit, keeping a row for a unit whose reports are incomplete
+    # Read every layout, keeping a row for a layout whose reports are incomplete
     lines = []
     failed = []
     passed = 0
-    for unit in units:
-        print(f"pnr_table: reading {unit}", file=sys.stderr)
+    for layout in layouts:
+        print(f"pnr_table: reading {layout.label()}", file=sys.stderr)
         try:
-            if unit not in found:
-                raise ReportError(f"no work folder under {', '.join(outs)}")
-            row = unit_row(found[unit], unit)
+            if layout.error:
+                raise ReportError(layout.error)
+            if layout.folder not in found:
+                raise ReportError(f"no work folder {layout.folder} under {', '.join(outs)}")
+            row = unit_row(found[layout.folder], layout)
             problems = misses(row)
         except ReportError as error:
             row = None
             problems = [str(error)]
-        lines.append(table_line(unit, row, problems))
-        failed += [f"{unit}: {problem}" for problem in problems]
+        lines.append(table_line(layout, row, problems))
+        failed += [f"{layout.label()}: {problem}" for problem in problems]
         passed += not problems
 
     # Results table
@@ -179,7 +243,7 @@ def main():
 
     for line in failed:
         print(f"FAIL: {line}")
-    print(f"{'FAIL' if failed else 'PASS'}: {passed} of {len(units)} layouts pass, "
+    print(f"{'FAIL' if failed else 'PASS'}: {passed} of {len(layouts)} layouts pass, "
           f"{len(failed)} problems")
     return 1 if failed else 0
 

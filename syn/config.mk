@@ -2,11 +2,15 @@
 
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# Design, whole or one unit at a reduced size
-export DESIGN_NAME ?= rsc_top
+# Design, one layout top and its parameters
+# The whole design is far too large for one layout, so there is no default top.
+ifeq ($(DESIGN_NAME),)
+$(error no DESIGN_NAME, run make pnr DESIGN=<layout top> or make pnr for every layout of the build)
+endif
+export DESIGN_NAME
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export PLATFORM = ihp-sg13g2
-export VERILOG_TOP_PARAMS ?= S 2
+export VERILOG_TOP_PARAMS ?=
 
 # Settings by unit
 # A setting named after the layout top, such as DIE_SIDE_rsc_encoder_pnr, applies to that unit.
