@@ -4,8 +4,8 @@ Implementation
 roller-sccc is taken from RTL to layout with open-source tools. You check the RTL with Verilator and slang
 (``make lint``), Yosys (``make elab``), simulation against the reference model (``make test``), SymbiYosys proofs
 (``make formal``) and mutants (``make mutants``). Yosys with the slang frontend then maps each build to IHP SG13G2
-standard cells and SRAM macros, and OpenROAD buffers and times the netlist at the slow corner (``make synth``). The
-large build is laid out one unit at a time with the OpenROAD flow (``make pnr``), and the netlist of the small build is
+standard cells and SRAM macros, and OpenROAD buffers and times the netlist at the slow corner (``make synth``). Each
+build is laid out one unit at a time with the OpenROAD flow (``make pnr``), and the netlist of the small build is
 simulated with the top-level testbench (``make gate``).
 
 ``make lint`` also compiles ``sw/rsc_regs.h`` with gcc and g++ against values taken from the Interface specification
@@ -370,14 +370,11 @@ collects up to two decisions per clock into the decision words.
 Layout
 ------
 
-``make pnr DESIGN=<unit>_pnr`` lays out one unit of the large build with the OpenROAD flow at 64 MHz. It is timed at
-the slow corner (1.08 V, 125 C) and the fast corner against ``syn/rsc.sdc``, which gives every port a maximum delay of
-4.0 ns and a minimum delay of 0.5 ns. The fast corner takes the standard cells at 1.32 V and -40 C
-(``sg13g2_stdcell_fast_1p32V_m40C``) and the SRAM macros at 1.32 V and -55 C, because the PDK has no standard-cell
-library at -55 C and no macro views at -40 C. A setting that differs between units is given in ``syn/config.mk`` by a
-variable named after the layout top, such as ``DIE_SIDE_rsc_encoder_pnr``. Where a unit needs another setting at two
-steps a clock, a variable that also ends in the top's ``STEPS`` value, such as ``DIE_SIDE_rsc_llr_store_pnr_steps2``,
-takes precedence in a run at that value. ``PNR_STEP=place`` stops the run after placement.
+``make pnr`` lays out every unit of the large build with the OpenROAD flow at 64 MHz, and ``make pnr BUILD=small``
+every unit of the small build. Each layout is timed at the slow corner (1.08 V, 125 C) and the fast corner against
+``syn/rsc.sdc``, which gives every port a maximum delay of 4.0 ns and a minimum delay of 0.5 ns. The fast corner takes
+the standard cells at 1.32 V and -40 C (``sg13g2_stdcell_fast_1p32V_m40C``) and the SRAM macros at 1.32 V and -55 C,
+because the PDK has no standard-cell library at -55 C and no macro views at -40 C.
 
 The full design is far past 40,000 cells (about 326,000 cells per SISO engine and 4.3 million for the large build at
 two steps a clock, see the section Synthesis and timing), so ``make pnr`` lays it out one unit at a time from the one config in
@@ -389,6 +386,31 @@ its sub-units (``rsc_output_calc``, ``rsc_metric_manager``, ``rsc_htu`` and ``rs
 max-log-MAP engine (see Max-log-MAP engine below). At the end of each run
 ``syn/final_checks.tcl`` writes the worst setup and hold slack of each corner and the routed net count to
 ``reports/.../6_final_checks.rpt``, which ``scripts/pnr_table.py`` reads with the flow's own reports.
+
+The layouts of each build are listed in ``syn/pnr_large.list`` and ``syn/pnr_small.list``, and ``make pnr`` takes the
+list of ``BUILD`` (large unless you set it), or the file that ``PNR_LIST`` names. Each line holds a layout top and the
+``DESIGN_PARAMS`` that give it the build's parameters, such as ``rsc_dec_mem S 8 DEPTH 33``, and ``#`` starts a
+comment. The large build's list sets ``STEPS`` = 2 on every top that has the parameter. The iteration controller keeps
+the S = 2 of its reduced top there, and the large build's decision memory has a line of its own. In the small build's
+list the tops with an S parameter get S = 2, and the decision memory is laid out inside the iteration controller.
+
+Each layout runs in a work folder named after its top and parameters, such as ``build/pnr/rsc_metric_manager-STEPS2``,
+or ``build/pnr/<top>`` when it has none, and the flow's output goes to a log beside it
+(``build/pnr/rsc_metric_manager-STEPS2.log``). The terminal shows when each layout starts and ends, whether its flow
+passed and how long it took. ``PNR_JOBS`` layouts run at a time (1 unless you set it), each with ``NUM_CORES``
+threads, which is the machine's core count divided by ``PNR_JOBS`` unless you set it. A layout whose flow fails does
+not stop the others. ``scripts/pnr_table.py`` then prints the results table of the list (see Layout results), and
+``make pnr`` fails when a flow failed or when the table fails a layout. Run it again to resume, because the flow skips
+the steps that have finished. ``make pnr-table`` prints the table alone.
+
+``make pnr DESIGN=<top> DESIGN_PARAMS="..."`` runs one layout in the same work folder, with the flow's output on the
+terminal, and ``PNR_STEP=place`` stops it after placement. ``PNR_STEP`` without ``DESIGN`` stops every layout of the
+list at that step and leaves out the table. ``syn/config.mk`` has no default top, so the flow stops with an error
+when it is started without one.
+
+A setting that differs between units is given in ``syn/config.mk`` by a variable named after the layout top, such as
+``DIE_SIDE_rsc_encoder_pnr``. Where a unit needs another setting at two steps a clock, a variable that also ends in the
+top's ``STEPS`` value, such as ``DIE_SIDE_rsc_llr_store_pnr_steps2``, takes precedence in a run at that value.
 
 .. list-table::
    :header-rows: 1
@@ -645,8 +667,9 @@ Two steps a clock
 The large build takes two steps a clock, so a unit whose RTL took the ``STEPS`` parameter is laid out with
 ``DESIGN_PARAMS`` setting it to 2, for example ``make pnr DESIGN=rsc_htu DESIGN_PARAMS="STEPS 2"``, and the LLR store
 and the QPP generator keep the large build's S = 8. The iteration controller keeps the reduced S = 2 of its layout top,
-where its extrinsic banks become four dual-port macros each (see Macro floorplans). Each run is made in a worktree of
-its own, because the work folder ``build/pnr/<unit>`` does not depend on ``DESIGN_PARAMS``.
+where its extrinsic banks become four dual-port macros each (see Macro floorplans). These are the lines of
+``syn/pnr_large.list``, and each run at ``STEPS`` = 2 has a work folder apart from the run of the same top at one step
+a clock, such as ``build/pnr/rsc_htu-STEPS2`` beside ``build/pnr/rsc_htu``.
 
 The LLR stage ``rsc_map_llr`` has no ``STEPS`` parameter, and the engine takes one instance per step, so its layout
 above holds at two steps a clock. The alpha buffer keeps its 131 bits at ``STEPS`` = 2, where each of its two
@@ -727,12 +750,15 @@ close to the 77 % at which its detailed routing stalled at one step.
 Layout results
 ~~~~~~~~~~~~~~
 
-``python3 scripts/pnr_table.py --out <OUT>`` reads each unit's reports under ``<OUT>/pnr`` and prints this table, and
-``--out`` can be repeated for runs made in several folders. Cells are counted after synthesis, the cell area and
-utilization after routing, with the buffers that the flow adds and, for a unit with macros, the macros. The slack is
-the worst of each corner after routing, with parasitics extracted from the routed wires. A unit whose reports are
-incomplete, or whose layout has a negative slack, an unrouted net or a router DRC violation, still gets a row, with
-FAIL and the reason in its result column, and the script then exits with an error.
+``python3 scripts/pnr_table.py --list syn/pnr_large.list --out <OUT>`` reads the reports of each layout of the list
+from its work folder under ``<OUT>/pnr`` and prints this table, and ``--out`` can be repeated for runs made in several
+folders. Without ``--list`` it reads every work folder and takes the parameters from the folder's name. A layout's
+parameters follow its top in the unit column, and the last column gives the command that lays it out. Cells are
+counted after synthesis, the cell area and utilization after routing, with the buffers that the flow adds and, for a
+unit with macros, the macros. The slack is the worst of each corner after routing, with parasitics extracted from the
+routed wires. A layout without a work folder, with incomplete reports, or with a negative slack, an unrouted net or a
+router DRC violation still gets a row, with FAIL and the reason in its result column, and the script then exits with
+an error.
 
 .. list-table::
    :header-rows: 1
@@ -1106,13 +1132,11 @@ cycle. On commit f426f43 its worst setup path, with 1.291 ns, runs from the read
 column sum to the CRC register, and its worst hold slack, 0.010 ns at the fast corner, is at a data pin of an
 interleaver macro.
 
-The decision memory is laid out from ``rsc_dec_mem`` itself with ``DESIGN_PARAMS="S 8 DEPTH 33"``, which
-``scripts/pnr_table.py`` leaves out of the command it prints. Its global routing removed the overflow in 9 of its 30
-extra iterations, and its detailed routing went from 15,063 violations after the first pass to none after the eighth
-(commit f426f43).
+The decision memory is laid out from ``rsc_dec_mem`` itself with ``DESIGN_PARAMS="S 8 DEPTH 33"``. Its global
+routing removed the overflow in 9 of its 30 extra iterations, and its detailed routing went from 15,063 violations
+after the first pass to none after the eighth (commit f426f43).
 
-The rows that name ``STEPS`` = 2 are the layouts at two steps a clock, each from a worktree of its own, and
-``scripts/pnr_table.py`` leaves ``DESIGN_PARAMS`` out of the command it prints for them as well. On commit 928ee7d the hard decision
+The rows that name ``STEPS`` = 2 are the layouts at two steps a clock, each from a worktree of its own. On commit 928ee7d the hard decision
 traceback passes at the defaults, and its detailed routing went from 36,784 violations after the first pass to none
 after the fifteenth. The output calculation passes on a 480 um die. The LLR store passes with the grid of 16
 dual-port macros, and its detailed routing went from 9,313 violations after the first pass to none after the eighth. The section Two steps a clock gives the units that

@@ -48,12 +48,16 @@ You need GNU make, gcc, Verilator 5.052, slang, Yosys with the slang frontend, S
 | `make elab` | Yosys elaboration, failing on latches, loops and bad drivers |
 | `make model` | floating-point and fixed-point curves of the reference model |
 | `make synth BUILD=large` | synthesis to IHP SG13G2 cells, area by unit and timing at the slow corner, the large build in split runs |
-| `make pnr DESIGN=rsc_frame_sync_pnr` | place and route of one unit with the OpenROAD flow |
-| `python3 scripts/pnr_table.py --out build` | the results table of every unit laid out under `build/pnr` |
+| `make pnr` | place and route of the large build unit by unit with the OpenROAD flow, every layout of `syn/pnr_large.list`, then the results table, failing when a layout misses |
+| `make pnr BUILD=small PNR_JOBS=2` | the same for the small build from `syn/pnr_small.list`, two layouts at a time |
+| `make pnr DESIGN=rsc_htu DESIGN_PARAMS="STEPS 2"` | one layout, in its work folder `build/pnr/rsc_htu-STEPS2` |
+| `python3 scripts/pnr_table.py --list syn/pnr_large.list` | the results table of the layouts of a list, or without `--list` of every work folder under `build/pnr` |
 | `make gate` | simulation and reset check of the small build's netlist |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which runs lint, test on both builds with coverage, elab, formal and mutants side by side, then coverage |
+
+The whole design is far past 40,000 cells, so `make pnr` lays out each build unit by unit, with the one config `syn/config.mk` and the one SDC `syn/rsc.sdc`. The SOVA and max-log-MAP engines are laid out by their sub-units and the large build's decision memory on its own. The reliability update, the iteration controller and the register file have layout tops of reduced size (Implementation, sections Layout and Layout tops of reduced size).
 
 ## Results
 
