@@ -4,6 +4,7 @@ module rsc_regfile_pnr
   import rsc_pkg::*;
 #(
     parameter  int unsigned S          = S_LARGE,
+    parameter  int unsigned STEPS      = 1,
     // Slots laid out, a quarter of the product's
     parameter  int unsigned SLOTS      = 1,
     localparam int unsigned RING_IDX_W = 16
@@ -145,6 +146,7 @@ module rsc_regfile_pnr
 
   rsc_regfile #(
       .S    (S),
+      .STEPS(STEPS),
       .SLOTS(SLOTS)
   ) u_regfile (
       .clk        (clk),
