@@ -54,7 +54,7 @@ module rsc_map_engine
 
   assign drop = siso.kill || |(siso.in_valid & siso.in_first);
 
-  // Register the half configuration
+  // Register the half configuration, which each recursion also registers for itself
   siso_mode_e mode;
   logic [SCALE_W-1:0] scale;
   logic [NU_W-1:0] nu;
@@ -406,10 +406,10 @@ module rsc_map_engine
       .clk            (clk),
       .rst_n          (rst_n),
       .drop           (drop),
-      .mode           (mode),
-      .nu             (nu),
-      .lab_m          (lab_m),
-      .lab_c          (lab_c),
+      .config_mode    (siso.mode),
+      .config_nu      (siso.trellis.nu),
+      .config_lab_m   (siso.trellis.lab_m),
+      .config_lab_c   (siso.trellis.lab_c),
       .step_valid     (acquire_pass.valid),
       .step_init      (acquire_pass.init),
       .step_start     (acquire_pass.start),
@@ -439,10 +439,10 @@ module rsc_map_engine
       .clk            (clk),
       .rst_n          (rst_n),
       .drop           (drop),
-      .mode           (mode),
-      .nu             (nu),
-      .lab_m          (lab_m),
-      .lab_c          (lab_c),
+      .config_mode    (siso.mode),
+      .config_nu      (siso.trellis.nu),
+      .config_lab_m   (siso.trellis.lab_m),
+      .config_lab_c   (siso.trellis.lab_c),
       .step_valid     (forward_pass.valid),
       .step_init      (forward_pass.init),
       .step_start     (forward_pass.start),
@@ -472,10 +472,10 @@ module rsc_map_engine
       .clk            (clk),
       .rst_n          (rst_n),
       .drop           (drop),
-      .mode           (mode),
-      .nu             (nu),
-      .lab_m          (lab_m),
-      .lab_c          (lab_c),
+      .config_mode    (siso.mode),
+      .config_nu      (siso.trellis.nu),
+      .config_lab_m   (siso.trellis.lab_m),
+      .config_lab_c   (siso.trellis.lab_c),
       .step_valid     (backward_pass.valid),
       .step_init      (backward_pass.init),
       .step_start     (backward_pass.start),

@@ -10,10 +10,11 @@ module rsc_map_recursion
     input logic rst_n,
     input logic drop,
 
-    input siso_mode_e mode,
-    input logic [NU_W-1:0] nu,
-    input logic [M_MAX-1:0][1:0] lab_m,
-    input logic [M_MAX-1:0][1:0][1:0] lab_c,
+    // Half configuration of the interface
+    input siso_mode_e config_mode,
+    input logic [NU_W-1:0] config_nu,
+    input logic [M_MAX-1:0][1:0] config_lab_m,
+    input logic [M_MAX-1:0][1:0][1:0] config_lab_c,
 
     // Steps in the order of the recursion, the start metrics set before the first valid one
     input logic [STEPS-1:0] step_valid,
@@ -54,6 +55,20 @@ module rsc_map_recursion
   function automatic logic [MAP_REACH_W-1:0] reach_after(logic [MAP_REACH_W-1:0] earlier);
     return (earlier == REACH_ALL) ? REACH_ALL : earlier + MAP_REACH_W'(1);
   endfunction
+
+  // Register the half configuration here as well as in the engine, so that the trellis size
+  // selects start at a register and not at a port
+  siso_mode_e mode;
+  logic [NU_W-1:0] nu;
+  logic [M_MAX-1:0][1:0] lab_m;
+  logic [M_MAX-1:0][1:0][1:0] lab_c;
+
+  always_ff @(posedge clk) begin
+    mode  <= config_mode;
+    nu    <= config_nu;
+    lab_m <= config_lab_m;
+    lab_c <= config_lab_c;
+  end
 
   // Mask the states outside the trellis
   logic [M_MAX-1:0] active;

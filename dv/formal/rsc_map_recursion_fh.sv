@@ -14,10 +14,10 @@ module rsc_map_recursion_fh
     input logic                             clk,
     input logic                             rst_n,
     input logic                             drop,
-    input siso_mode_e                       mode,
-    input logic       [ NU_W-1:0]           nu,
-    input logic       [M_MAX-1:0][1:0]      lab_m,
-    input logic       [M_MAX-1:0][1:0][1:0] lab_c,
+    input siso_mode_e                       config_mode,
+    input logic       [ NU_W-1:0]           config_nu,
+    input logic       [M_MAX-1:0][1:0]      config_lab_m,
+    input logic       [M_MAX-1:0][1:0][1:0] config_lab_c,
     input logic       [STEPS-1:0]           step_valid,
     input logic                             step_init,
     input map_start_e                       step_start,
@@ -41,6 +41,13 @@ module rsc_map_recursion_fh
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // Register the trellis size as the recursions do, and constrain the registered size
+  logic [NU_W-1:0] nu;
+
+  always_ff @(posedge clk) begin
+    nu <= config_nu;
   end
 
   // Change the trellis size only with no step in the recursions, as between two halves
@@ -138,10 +145,10 @@ module rsc_map_recursion_fh
           .clk            (clk),
           .rst_n          (rst_n),
           .drop           (drop),
-          .mode           (mode),
-          .nu             (nu),
-          .lab_m          (lab_m),
-          .lab_c          (lab_c),
+          .config_mode    (config_mode),
+          .config_nu      (config_nu),
+          .config_lab_m   (config_lab_m),
+          .config_lab_c   (config_lab_c),
           .step_valid     (pass_valid[r]),
           .step_init      (pass_init[r]),
           .step_start     (pass_start[r]),

@@ -12,10 +12,10 @@ module rsc_map_recursion_pnr
     input logic drop,
 
     // Configuration
-    input siso_mode_e                       mode,
-    input logic       [ NU_W-1:0]           nu,
-    input logic       [M_MAX-1:0][1:0]      lab_m,
-    input logic       [M_MAX-1:0][1:0][1:0] lab_c,
+    input siso_mode_e config_mode,
+    input logic [NU_W-1:0] config_nu,
+    input logic [M_MAX-1:0][1:0] config_lab_m,
+    input logic [M_MAX-1:0][1:0][1:0] config_lab_c,
 
     // Steps
     input logic [STEPS-1:0] step_valid,
@@ -44,10 +44,10 @@ module rsc_map_recursion_pnr
       .clk            (clk),
       .rst_n          (rst_n),
       .drop           (drop),
-      .mode           (mode),
-      .nu             (nu),
-      .lab_m          (lab_m),
-      .lab_c          (lab_c),
+      .config_mode    (config_mode),
+      .config_nu      (config_nu),
+      .config_lab_m   (config_lab_m),
+      .config_lab_c   (config_lab_c),
       .step_valid     (step_valid),
       .step_init      (step_init),
       .step_start     (step_start),
