@@ -186,12 +186,9 @@ CELL_PAD_GLOBAL_rsc_rtu_pnr_steps2 = 2
 CELL_PAD_DETAIL_rsc_rtu_pnr_steps2 = 1
 
 # Max-log-MAP engine sub-units
-# The alpha buffer holds 32 entries of 131 bits in flops, 4,192 bits, above the flow's default
-# limit of 4,096 bits for a memory built from flops.
-SYNTH_MEMORY_MAX_BITS_rsc_map_buffer_pnr = 4192
-SYNTH_MEMORY_MAX_BITS_rsc_map_engine_pnr = 4192
-# Every write data bit of a buffer goes from its port through a write enable select to 32 flops,
-# so it is repaired like the units with flop inputs. The window banks are the same module.
+# Every write data bit of a buffer goes from its port through a write enable select to a flop
+# of every entry, so it is repaired like the units with flop inputs. The window banks are the
+# same module.
 HOLD_SLACK_MARGIN_rsc_map_buffer_pnr = 0.1
 REPAIR_BUFFER_PERCENT_rsc_map_buffer_pnr = 100
 # The LLR stage's first detailed routing pass at a density of 0.6 ended with 21,883 violations,

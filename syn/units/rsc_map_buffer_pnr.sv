@@ -3,9 +3,10 @@
 module rsc_map_buffer_pnr
   import rsc_pkg::*;
 #(
-    // Alpha buffer, the widest of the engine's buffers
+    // Alpha buffer, the widest of the engine's buffers, as the large build takes it
+    parameter int unsigned STEPS = 2,
     parameter int unsigned WIDTH = $bits(map_alpha_t),
-    parameter int unsigned DEPTH = MAP_WINDOW,
+    localparam int unsigned DEPTH = MAP_WINDOW / STEPS,
     localparam int unsigned ADDRESS_W = $clog2(DEPTH)
 ) (
     input logic clk,
