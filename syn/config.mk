@@ -78,6 +78,7 @@ export ADDITIONAL_GDS += $(foreach m,$(DUAL_PORT_MACROS),$(DUAL_PORT_DIR)/gds/$(
 # Sign-off corners
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = $(or $(call unit_setting,HOLD_SLACK_MARGIN),0.2)
+export SETUP_SLACK_MARGIN = $(or $(call unit_setting,SETUP_SLACK_MARGIN),0)
 export REPAIR_BUFFER_PERCENT = $(or $(call unit_setting,REPAIR_BUFFER_PERCENT),20)
 export PRE_CTS_TCL = $(REPO_ROOT)/syn/repair_limits.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/repair_limits.tcl
@@ -159,6 +160,11 @@ DIE_SIDE_rsc_iter_ctrl_pnr = 1700
 # At two steps a clock each extrinsic array bank is four dual-port macros in place of one 4096x16
 # macro. Their grid of four by four and the decision memory column beside it take a 2,600 um die.
 DIE_SIDE_rsc_iter_ctrl_pnr_steps2 = 2600
+# There hold repair put 16 delay cells on the path from the i2o_addr ports to the tail flops of
+# the extrinsic banks, because those ports also feed the macro address pins across the die. Setup
+# fell from 0.245 ns after global routing to -0.563 ns after detailed routing, so repair keeps
+# 1.5 ns of setup slack, and hold cells go where they leave it.
+SETUP_SLACK_MARGIN_rsc_iter_ctrl_pnr_steps2 = 1.5
 
 # The large build's decision memory (rsc_dec_mem at S = 8) has 16 macros of 784 um by 64 um in
 # two columns of four facing pairs. The macros block both vertical routing layers (Metal2 and
