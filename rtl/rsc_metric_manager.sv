@@ -8,19 +8,19 @@ module rsc_metric_manager
     input logic clk,
     input logic rst_n,
 
-    input siso_mode_e mode,
-    input logic [NU_W-1:0] nu,
-    input logic [M_MAX-1:0] tie_pred1,
-    input logic [M_MAX-1:0][1:0] lab_m,
-    input logic [M_MAX-1:0][1:0][1:0] lab_c,
+    input siso_mode_e siso_mode,
+    input logic [NU_W-1:0] siso_nu,
+    input logic [M_MAX-1:0] siso_tie_pred1,
+    input logic [M_MAX-1:0][1:0] siso_lab_m,
+    input logic [M_MAX-1:0][1:0][1:0] siso_lab_c,
 
-    input logic [STEPS-1:0] step_valid,
-    input logic [STEPS-1:0] step_first,
-    input logic [STEPS-1:0] step_known_start,
-    input logic [STEPS-1:0] step_last,
-    input logic step_flush,
-    input llr_t [STEPS-1:0] step_llr_a,
-    input llr_t [STEPS-1:0] step_llr_b,
+    input logic [STEPS-1:0] siso_valid,
+    input logic [STEPS-1:0] siso_first,
+    input logic [STEPS-1:0] siso_known_start,
+    input logic [STEPS-1:0] siso_last,
+    input logic siso_flush,
+    input llr_t [STEPS-1:0] siso_llr_a,
+    input llr_t [STEPS-1:0] siso_llr_b,
 
     output logic [STEPS-1:0] xchg_step,
     output logic [STEPS-1:0] xchg_flush,
@@ -38,6 +38,49 @@ module rsc_metric_manager
   localparam int unsigned FLUSH_STEPS = TB_DEPTH - 1;
 
   typedef logic [COST_W-1:0] cost_t;
+
+  // Register the configuration and the step input at the boundary. Every input port then meets a
+  // flop within its own budget, and synthesis merges these flops with the engine's copies.
+  siso_mode_e mode;
+  logic [NU_W-1:0] nu;
+  logic [M_MAX-1:0] tie_pred1;
+  logic [M_MAX-1:0][1:0] lab_m;
+  logic [M_MAX-1:0][1:0][1:0] lab_c;
+  llr_t [STEPS-1:0] step_llr_a;
+  llr_t [STEPS-1:0] step_llr_b;
+
+  always_ff @(posedge clk) begin
+    mode <= siso_mode;
+    nu <= siso_nu;
+    tie_pred1 <= siso_tie_pred1;
+    lab_m <= siso_lab_m;
+    lab_c <= siso_lab_c;
+    step_llr_a <= siso_llr_a;
+    step_llr_b <= siso_llr_b;
+  end
+
+  // Register the step flags
+  logic [STEPS-1:0] step_valid;
+  logic [STEPS-1:0] step_first;
+  logic [STEPS-1:0] step_known_start;
+  logic [STEPS-1:0] step_last;
+  logic step_flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_valid <= '0;
+      step_first <= '0;
+      step_known_start <= '0;
+      step_last <= '0;
+      step_flush <= 1'b0;
+    end else begin
+      step_valid <= siso_valid;
+      step_first <= siso_valid & siso_first;
+      step_known_start <= siso_valid & siso_known_start;
+      step_last <= siso_valid & siso_last;
+      step_flush <= !(|siso_valid) && siso_flush;
+    end
+  end
 
   // Mask the states outside the trellis
   logic [M_MAX-1:0] active;

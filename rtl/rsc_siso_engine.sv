@@ -39,7 +39,6 @@ module rsc_siso_engine
   rel_rule_e rule;
   logic [SCALE_W-1:0] scale;
   logic [NU_W-1:0] nu;
-  logic [M_MAX-1:0] tie_pred1;
   logic [M_MAX-1:0][1:0] lab_m;
   logic [M_MAX-1:0][1:0][1:0] lab_c;
 
@@ -48,33 +47,8 @@ module rsc_siso_engine
     rule <= siso.rule;
     scale <= siso.scale;
     nu <= siso.trellis.nu;
-    tie_pred1 <= siso.trellis.tie_pred1;
     lab_m <= siso.trellis.lab_m;
     lab_c <= siso.trellis.lab_c;
-  end
-
-  // Register the step input
-  logic [STEPS-1:0] step_valid;
-  logic [STEPS-1:0] step_first;
-  logic [STEPS-1:0] step_known_start;
-  logic [STEPS-1:0] step_last;
-  logic step_flush;
-  step_info_t [STEPS-1:0] step_info;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step_valid <= '0;
-      step_first <= '0;
-      step_known_start <= '0;
-      step_last <= '0;
-      step_flush <= 1'b0;
-    end else begin
-      step_valid <= siso.in_valid;
-      step_first <= siso.in_valid & siso.in_first;
-      step_known_start <= siso.in_valid & siso.in_known_start;
-      step_last <= siso.in_valid & siso.in_last;
-      step_flush <= !(|siso.in_valid) && siso.in_flush;
-    end
   end
 
   // Stamp every step with its input clock
@@ -88,6 +62,9 @@ module rsc_siso_engine
     end
   end
 
+  // Register the tags and priors of every step
+  step_info_t [STEPS-1:0] step_info;
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < STEPS; s++) begin
       step_info[s] <= '{
@@ -100,9 +77,8 @@ module rsc_siso_engine
     end
   end
 
-  // Compute metrics, decisions and the best state of every step
-  llr_t [STEPS-1:0] step_llr_a;
-  llr_t [STEPS-1:0] step_llr_b;
+  // Compute metrics, decisions and the best state of every step. The manager takes the interface
+  // values and registers them itself, so that it meets its port budgets as a layout unit.
   logic [STEPS-1:0] xchg_step;
   logic [STEPS-1:0] xchg_flush;
   logic [STEPS-1:0] xchg_first;
@@ -112,30 +88,23 @@ module rsc_siso_engine
   logic [STEPS-1:0] read_valid;
   state_t [STEPS-1:0] read_state;
 
-  always_comb begin
-    for (int s = 0; s < STEPS; s++) begin
-      step_llr_a[s] = step_info[s].prior_a;
-      step_llr_b[s] = step_info[s].prior_b;
-    end
-  end
-
   rsc_metric_manager #(
       .STEPS(STEPS)
   ) u_metric_manager (
       .clk             (clk),
       .rst_n           (rst_n),
-      .mode            (mode),
-      .nu              (nu),
-      .tie_pred1       (tie_pred1),
-      .lab_m           (lab_m),
-      .lab_c           (lab_c),
-      .step_valid      (step_valid),
-      .step_first      (step_first),
-      .step_known_start(step_known_start),
-      .step_last       (step_last),
-      .step_flush      (step_flush),
-      .step_llr_a      (step_llr_a),
-      .step_llr_b      (step_llr_b),
+      .siso_mode       (siso.mode),
+      .siso_nu         (siso.trellis.nu),
+      .siso_tie_pred1  (siso.trellis.tie_pred1),
+      .siso_lab_m      (siso.trellis.lab_m),
+      .siso_lab_c      (siso.trellis.lab_c),
+      .siso_valid      (siso.in_valid),
+      .siso_first      (siso.in_first),
+      .siso_known_start(siso.in_known_start),
+      .siso_last       (siso.in_last),
+      .siso_flush      (siso.in_flush),
+      .siso_llr_a      (siso.in_llr_a),
+      .siso_llr_b      (siso.in_llr_b),
       .xchg_step       (xchg_step),
       .xchg_flush      (xchg_flush),
       .xchg_first      (xchg_first),

@@ -7,16 +7,16 @@ module rsc_metric_steps_fchk
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
-    input siso_mode_e                             mode,
-    input logic       [ NU_W-1:0]                 nu,
-    input logic       [M_MAX-1:0]                 tie_pred1,
-    input logic       [M_MAX-1:0][      1:0]      lab_m,
-    input logic       [M_MAX-1:0][      1:0][1:0] lab_c,
-    input logic       [STEPS-1:0]                 step_valid,
-    input logic       [STEPS-1:0]                 step_first,
-    input logic       [STEPS-1:0]                 step_known_start,
-    input llr_t       [STEPS-1:0]                 step_llr_a,
-    input llr_t       [STEPS-1:0]                 step_llr_b,
+    input siso_mode_e                             siso_mode,
+    input logic       [ NU_W-1:0]                 siso_nu,
+    input logic       [M_MAX-1:0]                 siso_tie_pred1,
+    input logic       [M_MAX-1:0][      1:0]      siso_lab_m,
+    input logic       [M_MAX-1:0][      1:0][1:0] siso_lab_c,
+    input logic       [STEPS-1:0]                 siso_valid,
+    input logic       [STEPS-1:0]                 siso_first,
+    input logic       [STEPS-1:0]                 siso_known_start,
+    input llr_t       [STEPS-1:0]                 siso_llr_a,
+    input llr_t       [STEPS-1:0]                 siso_llr_b,
     input logic       [M_MAX-1:0]                 active,
     input logic       [STEPS-1:0]                 xchg_step,
     input logic       [STEPS-1:0][M_MAX-1:0]      xchg_win,
@@ -31,6 +31,35 @@ module rsc_metric_steps_fchk
   localparam int unsigned LABELS = 4;
 
   typedef logic [PM_W:0] sum_t;
+
+  // Register the table and the steps at the manager's boundary
+  siso_mode_e mode;
+  logic [NU_W-1:0] nu;
+  logic [M_MAX-1:0] tie_pred1;
+  logic [M_MAX-1:0][1:0] lab_m;
+  logic [M_MAX-1:0][1:0][1:0] lab_c;
+  logic [STEPS-1:0] step_valid;
+  logic [STEPS-1:0] step_first;
+  logic [STEPS-1:0] step_known_start;
+  llr_t [STEPS-1:0] step_llr_a;
+  llr_t [STEPS-1:0] step_llr_b;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_valid <= '0;
+    end else begin
+      step_valid <= siso_valid;
+    end
+    mode <= siso_mode;
+    nu <= siso_nu;
+    tie_pred1 <= siso_tie_pred1;
+    lab_m <= siso_lab_m;
+    lab_c <= siso_lab_c;
+    step_first <= siso_first;
+    step_known_start <= siso_known_start;
+    step_llr_a <= siso_llr_a;
+    step_llr_b <= siso_llr_b;
+  end
 
   // Predecessor j of state q in the trellis of the current size
   function automatic int unsigned back(int unsigned q, int unsigned j);
@@ -436,16 +465,16 @@ bind rsc_metric_manager rsc_metric_steps_fchk #(
 ) u_metric_steps_fchk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .mode            (mode),
-    .nu              (nu),
-    .tie_pred1       (tie_pred1),
-    .lab_m           (lab_m),
-    .lab_c           (lab_c),
-    .step_valid      (step_valid),
-    .step_first      (step_first),
-    .step_known_start(step_known_start),
-    .step_llr_a      (step_llr_a),
-    .step_llr_b      (step_llr_b),
+    .siso_mode       (siso_mode),
+    .siso_nu         (siso_nu),
+    .siso_tie_pred1  (siso_tie_pred1),
+    .siso_lab_m      (siso_lab_m),
+    .siso_lab_c      (siso_lab_c),
+    .siso_valid      (siso_valid),
+    .siso_first      (siso_first),
+    .siso_known_start(siso_known_start),
+    .siso_llr_a      (siso_llr_a),
+    .siso_llr_b      (siso_llr_b),
     .active          (active),
     .xchg_step       (xchg_step),
     .xchg_win        (xchg_win),
