@@ -440,9 +440,12 @@ top's ``STEPS`` value, such as ``DIE_SIDE_rsc_llr_store_pnr_steps2``, takes prec
    * - ``MACRO_PLACE_HALO_<unit>``
      - 40 um
      - keep-out around each SRAM macro placed by the macro placer
-   * - ``SYNTH_MEMORY_MAX_BITS_<unit>``
-     - 4,096 bits
-     - largest array that synthesis builds from flops
+   * - ``SETUP_SLACK_MARGIN_<unit>``
+     - 0 ns
+     - setup slack that timing repair keeps, also while it repairs hold
+   * - ``CELL_PAD_GLOBAL_<unit>``, ``CELL_PAD_DETAIL_<unit>``
+     - 0 sites
+     - free sites beside each cell in global and detailed placement
 
 The flow places the pins two tracks apart, on Metal2 along the top and bottom edges and on Metal3 along the left and
 right, which gives about 4.4 pins per micron of die side. A unit with many port bits therefore gets a die sized by its
@@ -637,10 +640,10 @@ module's ports out and sets the engine's parameters. The cell counts below are f
      - 22,084
      - 214b08a
    * - ``rsc_map_buffer_pnr``
-     - ``rsc_map_buffer``, ``WIDTH`` = 131 (``map_alpha_t``), ``DEPTH`` = 32
+     - ``rsc_map_buffer``, ``WIDTH`` = 131 (``map_alpha_t``), ``DEPTH`` = 32 at ``STEPS`` = 1
      - 1 (alpha buffer)
-     - 12,226
-     - 6d30a50
+     - 12,231
+     - this tree
 
 The forward pass runs the same recursion with ``BACKWARD`` = 0 (6,117 cells with ``DESIGN_PARAMS="BACKWARD 0"`` on commit 6d30a50). The
 two forms have the same add-compare-select loop and differ in the selects over the trellis memory. The backward
@@ -650,13 +653,17 @@ the forward form. Only the backward form is laid out.
 
 ``rsc_map_buffer`` is a flop array with one write and one read address, and the engine uses it for every store of
 steps. At ``STEPS`` = 1 the four window banks are instances of 40 bits (``map_step_t``, 4,597 cells with
-``DESIGN_PARAMS="WIDTH 40"``) and the output buffer one of 39 bits (``map_result_t``, 4,486 cells with
-``DESIGN_PARAMS="WIDTH 39"``, both on commit 6d30a50), all 32 entries deep. They have the paths of the alpha buffer on fewer bits, so only the
+``DESIGN_PARAMS="WIDTH 40 STEPS 1"``) and the output buffer one of 39 bits (``map_result_t``, 4,486 cells with
+``DESIGN_PARAMS="WIDTH 39 STEPS 1"``, both on commit 6d30a50), all 32 entries deep. They have the paths of the alpha buffer on fewer bits, so only the
 alpha buffer is laid out. At ``STEPS`` = 2 each of these stores is split into two instances of 16 entries. The
 engine's own control, its bank read select and the wires between its sub-units are in none of these layouts.
 
-The alpha buffer holds 32 entries of 131 bits in flops, 4,192 bits, so its synthesis needs a memory limit above the
-flow's default of 4,096 bits. Every write data bit of a buffer goes from its port through a write enable select to 32
+The flow's synthesis refuses an array of flops over 4,096 bits. ``rsc_map_buffer`` therefore splits an array above
+that size into banks by its upper address bits, with the read select after the banks. The alpha buffer of 32 entries
+of 131 bits (4,192 bits, ``STEPS`` = 1) is two banks of 16 entries, and no unit raises the flow's limit. The layout top
+``rsc_map_buffer_pnr`` takes ``STEPS`` and builds the large build's form of 16 entries unless
+``DESIGN_PARAMS="STEPS 1"`` is given, which synthesizes to 12,231 cells, against 5,811 cells at ``STEPS`` = 2 (flow
+synthesis step, this tree). Every write data bit of a buffer goes from its port through a write enable select to its
 flops, so the buffer is repaired for hold to a 0.1 ns margin with a buffer limit of 100 %, as the other units with flop
 inputs. The LLR stage's first detailed routing pass at a placement density of 0.6 ended with 21,883 violations on commit b97b4d6, most of
 them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
@@ -673,11 +680,11 @@ a clock, such as ``build/pnr/rsc_htu-STEPS2`` beside ``build/pnr/rsc_htu``.
 
 The LLR stage ``rsc_map_llr`` has no ``STEPS`` parameter, and the engine takes one instance per step, so its layout
 above holds at two steps a clock. The alpha buffer keeps its 131 bits at ``STEPS`` = 2, where each of its two
-instances is 16 entries deep in place of 32, so it is not laid out again.
+instances is 16 entries deep in place of 32, and ``syn/pnr_large.list`` lays out that form.
 
 The cell counts below are from the flow's synthesis step. Those at ``STEPS`` = 1 are from the passing layouts in Layout
 results, which are from the tree before the parameter and name their commits there, and those at ``STEPS`` = 2 were
-measured on commit 928ee7d, as were the figures of the runs that this section describes.
+measured on commit 928ee7d unless the table gives another.
 
 .. list-table::
    :header-rows: 1
@@ -689,20 +696,20 @@ measured on commit 928ee7d, as were the figures of the runs that this section de
      - Layout at ``STEPS`` = 2
    * - ``rsc_metric_manager``
      - 7,601
-     - 74,641
+     - 73,360 (this tree)
      - not laid out, see below
    * - ``rsc_rtu_pnr``
      - 14,714
      - 38,459
-     - detailed routing did not converge, see below
+     - passes on this tree, see Layout results
    * - ``rsc_htu``
      - 12,544
      - 22,393
      - passes, see Layout results
    * - ``rsc_map_recursion_pnr``
      - 7,395
-     - 34,395
-     - stopped in the floorplan step, see below
+     - 33,686 (this tree)
+     - MAPRESULT
    * - ``rsc_output_calc``
      - 1,935
      - 5,040
@@ -718,29 +725,34 @@ measured on commit 928ee7d, as were the figures of the runs that this section de
    * - ``rsc_iter_ctrl_pnr``, S = 2
      - 3,554
      - 5,391
-     - not finished, see Known issues
+     - passes on this tree, see Layout results
 
 The metric manager at ``STEPS`` = 2 is about ten times its size at one step. It holds the radix-4 loop and, beside it,
 the first step of each clock, and both select source metrics and edge labels over the run-time trellis for all 16
-states. At 74,641 cells it is more than twice what routes in an hour, so its run of
-``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"`` was stopped in the floorplan step. That step's timing
-repair, which resizes cells but adds no buffers, started from a worst setup slack of -3.994 ns on 365 endpoints at the
-slow corner and stood at -3.651 ns when the run was stopped. The worst path starts at the ``nu`` port, whose 4.0 ns
-input delay and unbuffered fanout of 353 take 6.3 ns, and ends at the ``second_edge`` register. OpenROAD's
-``report_checks`` on the same netlist (``1_2_yosys.v``, slow corner, the flow's SDC, no buffering) gives -2.237 ns from
-the ``step_llr`` ports and -0.634 ns between registers, into the loop's ``minimum`` register. A layout top of reduced
-size would need fewer states, which the package fixes at 16, so the unit is listed in the known issues instead.
+states. On commit 928ee7d its inputs fed that logic straight from the ports, and the floorplan step of
+``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"`` missed setup at the slow corner by 3.994 ns on 365
+endpoints, from the ``nu`` port with its 4.0 ns input delay and unbuffered fanout of 353. The unit now registers its
+configuration and step input at its own boundary, where the SISO engine registered them one clock earlier, so the
+engine's timing at its ports is the same. OpenROAD's ``report_checks`` on the flow's synthesized netlist of this tree
+(``1_2_yosys.v``, slow corner, the flow's SDC, no buffering) gives 10.437 ns of slack from the input ports and
+0.704 ns to the output ports, and -5.780 ns between registers, most of it in the unbuffered fanout of the ``nu``
+register, which placement buffers. At 73,360 cells the unit is more than twice what routes in an hour, and it has not
+been laid out on this tree (see Known issues).
 
-The reliability update at ``STEPS`` = 2 keeps its settings of one step a clock (25 % utilization, a placement density of
-0.4 and the output packer's layer settings). It met setup after global routing with 0.052 ns at the slow corner, but
-its detailed routing did not converge. Its first three passes ended with 30,545, 17,841 and 16,586 violations, 15,923
-of the last in Metal2 spacing and shorts, and the run was stopped there. A sparser floorplan was not tried.
+The reliability update at ``STEPS`` = 2 has a sparser core than at one step a clock. At 25 % utilization and a
+placement density of 0.4 (commit 928ee7d) its first three detailed routing passes ended with 30,545, 17,841 and 16,586
+violations, 15,923 of the last in Metal2 spacing and shorts. At 20 % utilization, a density of 0.45 and two sites of
+padding beside each cell in global placement and one in detailed placement (``CELL_PAD_GLOBAL_rsc_rtu_pnr_steps2`` and
+``CELL_PAD_DETAIL_rsc_rtu_pnr_steps2``), the first pass ended with 25,821 and the second with 10,868, and detailed
+routing converged to none.
 
-The max-log-MAP recursion at ``STEPS`` = 2 has a path without a register from the ``nu`` port through the selects of
-the radix-4 step to the ``read_metric`` port, so the 4.0 ns budgets of the two ports take 8 ns of the clock. In the
-floorplan step that path missed setup by 2.941 ns at the slow corner, and by 2.700 ns after resizing, on 193 endpoints.
-The worst path from a register has 0.961 ns, to the ``read_metric`` port. A layout against these port budgets cannot
-meet setup, so the run was stopped. In the engine ``nu`` comes from a register.
+The iteration controller at ``STEPS`` = 2 has 16 dual-port extrinsic macros on a 2,600 um die, and its ``i2o_addr``
+ports feed both the macro address pins across the die and the write merge logic in front of the banks. Hold repair put
+delay cells on the shared part of those paths, up to 16 on one path, and setup at the slow corner fell from 0.245 ns
+after global routing to -0.563 ns after detailed routing. Its timing repair now keeps 1.5 ns of setup slack
+(``SETUP_SLACK_MARGIN_rsc_iter_ctrl_pnr_steps2``), so that hold cells go where they leave it, and the layout passes.
+
+MAPPARAGRAPH
 
 The output calculation's 5,040 cells need 195 % of the core of its 240 um die at ``STEPS`` = 2, so that run gets a
 480 um die (``DIE_SIDE_rsc_output_calc_steps2``). The QPP generator also gets a 480 um die at two steps a clock,
@@ -793,7 +805,7 @@ an error.
      - 0
      - pass
      - ``make pnr DESIGN=rsc_ingress_pnr``
-     - 4096e81
+     - this tree
    * - rsc_frame_sync_pnr
      - 28,901
      - 0
@@ -988,7 +1000,7 @@ an error.
      - 0
      - pass
      - ``make pnr DESIGN=rsc_axi_mgr_pnr``
-     - c074434
+     - this tree
    * - rsc_dec_mem
      - 5,968
      - 16
@@ -1109,7 +1121,37 @@ an error.
      - pass
      - ``make pnr DESIGN=rsc_qpp_gen_pnr DESIGN_PARAMS="S 8 STEPS 2"``
      - 928ee7d
-
+   * - rsc_rtu_pnr, ``STEPS`` = 2
+     - 38,459
+     - 0
+     - 370,236
+     - 2.306
+     - 17 %
+     - 0.266
+     - 0.768
+     - 6.956
+     - 0.157
+     - 33,320 of 33,320
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_rtu_pnr DESIGN_PARAMS="STEPS 2"``
+     - this tree
+   * - rsc_iter_ctrl_pnr, S = 2, ``STEPS`` = 2
+     - 5,391
+     - 24
+     - 3,269,590
+     - 6.760
+     - 50 %
+     - 0.642
+     - 0.427
+     - 7.159
+     - 0.034
+     - 17,419 of 17,419
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"``
+     - this tree
+MAPROW
 The table is from ``python3 scripts/pnr_table.py`` on the finished runs, apart from the last column, which names the
 commit that each run was made on. The metric manager's figures come from a detailed routing run from its global
 route with the flow's ``do-5_2_route`` and ``do-finish`` steps, and its floorplan has the core 17.5 um inside the die
@@ -1123,7 +1165,8 @@ violations after the second pass (commit df8ddae).
 The max-log-MAP recursion passes at the defaults. Its detailed routing started from 8,356 violations,
 most of them Metal2 spacing and shorts, and ended with none after six passes (commit b97b4d6). Its worst setup path at the slow corner
 runs from the ``nu`` port, with its 4.0 ns input budget, through the select of the source states into a metric
-register. In the engine ``nu`` comes from a register.
+register. In the engine ``nu`` comes from a register. This is the recursion at ``STEPS`` = 1 before the parameter, and
+the recursion now registers ``nu`` at its own boundary.
 
 The encoder's outer code starts a clock after the job, from a registered start and CRC length, and its inner code
 takes registered copies of ``N``, ``delta0`` and ``dd``. No path from a port of ``rsc_encoder_pnr`` then runs through

@@ -207,7 +207,8 @@ Implementation and sign-off
        with 5.100 ns. Wire delay, the reset net and hold at both corners are checked only by ``make pnr``, one unit at
        a time against the port budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their
        wires. The large build's worst path runs through 73 levels of logic in the recursions of the max-log-MAP
-       engine, which leave the least margin for wires, and the recursion has no layout at two steps a clock.
+       engine, which leave the least margin for wires, and the recursion misses setup in its own layout at two steps a
+       clock (see below).
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
@@ -241,36 +242,39 @@ Implementation and sign-off
        section Synthesis and timing). Every path is timed, those across an engine's ports
        through its model. The buffering inside an engine does not see the load of the units around it, and the model
        is of the slow corner alone, so the figures of the boundary paths are those of the model.
-   * - The units whose RTL took the ``STEPS`` parameter have no layout of their current RTL at ``STEPS`` = 1.
+   * - ``make pnr BUILD=small`` has not been run, and the units whose RTL took the ``STEPS`` parameter have no layout
+       of their current RTL at ``STEPS`` = 1.
      - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
        iteration controller's layout top and the max-log-MAP recursion differ in logic from their last passing
        layouts even at one step a clock (for example the output calculator's held results). Those layouts are from
        before the parameter, and Implementation, section Layout results, gives the commit of each.
        ``make synth BUILD=small`` of this tree times these units before placement with 5.100 ns of worst slack.
+   * - ``make synth`` and ``make gate`` were not run on this tree.
+     - Their figures are from commit 063b8f6, with the large build's engine runs from commit aeba0d2. Since then the
+       metric manager and the max-log-MAP recursion register their configuration and step input at their own
+       boundaries, where the engines registered the same values one clock earlier, and ``rsc_map_buffer`` splits an
+       array over 4,096 bits into two banks (the small build's alpha buffer). ``make lint``, ``make elab`` and the
+       tests of ``bash .ci/run`` pass on this tree, but its synthesis and timing before placement, and the small
+       build's gate-level checks, were not measured again.
+   * - ``make pnr`` fails on this tree, and several of its layouts were not run again after the last change.
+     - Plain ``make pnr`` lays out every line of ``syn/pnr_large.list`` and fails while the metric manager has no
+       layout and the max-log-MAP recursion misses setup (the next two entries). Of its other layouts, these pass on
+       this tree's RTL: the ingress, the AXI manager, the frame synchronizer, the reliability update and the iteration
+       controller at ``STEPS`` = 2 (Implementation, section Layout results). The hard decision traceback, output
+       calculation, LLR store and QPP generator at ``STEPS`` = 2 passed on commit 928ee7d, whose RTL of those units is
+       the same apart from the ID register's version constant in the package. These were not run again after their
+       RTL changed: the decision memory and the encoder (commit f426f43, before the dual-port form of ``rsc_ram``), the
+       LLR stage (commit 214b08a), the output packer (commit 0bbcac5), the job engine and the register file (commit
+       c074434, the register file now at ``STEPS`` = 2), and the alpha buffer in its 16-entry form of ``STEPS`` = 2.
    * - The metric manager is not laid out at ``STEPS`` = 2.
-     - On commit 928ee7d the flow's synthesis step of ``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"`` gives
-       74,641 cells,
-       ten times the unit at one step a clock and more than twice what routes in an hour, and the run was stopped in
-       its floorplan step. There the netlist missed setup at the slow corner by 3.651 ns after resizing, from the
-       ``nu`` port with its 4.0 ns input delay to the ``second_edge`` register. Without buffering, the worst path from
-       the ``step_llr`` ports misses by 2.237 ns and the worst register-to-register path by 0.634 ns (Implementation,
-       section Two steps a clock). The unit has no chain of identical stages that a layout top could shorten, and its
-       16 states are fixed by the package, so a reduced top needs a change of the RTL.
-   * - The reliability update is not laid out at ``STEPS`` = 2.
-     - ``make pnr DESIGN=rsc_rtu_pnr DESIGN_PARAMS="STEPS 2"`` on commit 928ee7d (38,459 cells, with the sparse settings
-       that passed at one step a clock) met setup after global routing with 0.052 ns, but detailed routing did not converge. Its first
-       three passes ended with 30,545, 17,841 and 16,586 violations, nearly all of them Metal2 spacing and shorts, and
-       the run was stopped. A second run with a sparser core was not made.
-   * - The max-log-MAP recursion is not laid out at ``STEPS`` = 2.
-     - Its layout top (34,395 cells at ``STEPS`` = 2 on commit 928ee7d) has a path without a register from the ``nu`` port to the
-       ``read_metric`` port, which missed setup at the slow corner by 2.700 ns in the floorplan step of
-       ``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"``, so that run was stopped. Both ports carry
-       the 4.0 ns budgets of ``syn/rsc.sdc``. The worst path from a register has 0.961 ns. A layout needs a top that
-       registers one end of the path, as the engine does for ``nu``, and none was made.
-   * - The iteration controller has no finished layout at ``STEPS`` = 2.
-     - Its run of ``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"`` was stopped in global placement and
-       has not been finished. The floorplan of its 16 dual-port extrinsic macros (Implementation, section Macro
-       floorplans) has therefore not been through a finished run.
+     - It now registers its configuration and step input at its own boundary, and before buffering its input ports
+       have 10.437 ns of setup slack and its output ports 0.704 ns (Implementation, section Two steps a clock). Its
+       73,360 cells are more than twice what routes in an hour, and
+       ``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"`` was not run on this tree, because it could not end
+       before the CI run. Its 16 states are fixed by the package, and it has no chain of identical stages that a layout
+       top could shorten, so it is laid out whole.
+   * - The max-log-MAP recursion misses setup in its layout at ``STEPS`` = 2.
+     - MAPISSUE
    * - The register file testbench draws other random configurations in its coverage build than without coverage,
        for the same seed.
      - ``regfile_slot`` at ``SEED=1`` on the small build makes 9,457 checks with coverage and 9,029 without, on
@@ -286,8 +290,8 @@ Implementation and sign-off
      - Each bit of ``xchg_delta`` and ``xchg_win`` drives every stage of its state, which crowds the routing around
        those nets. At the default utilization and placement density the detailed routing of
        ``make pnr DESIGN=rsc_rtu_pnr`` did not finish on commit df8ddae. The unit passes at 25 % utilization, a
-       density of 0.4 and more of Metal2 and Metal3 held back in global routing (Implementation, section Layout
-       results).
+       density of 0.4 and more of Metal2 and Metal3 held back in global routing, and at ``STEPS`` = 2 at 20 %
+       utilization with padding beside each cell in placement (Implementation, section Two steps a clock).
    * - The metric manager's layout figures do not come from a plain ``make pnr DESIGN=rsc_metric_manager`` of this
        tree.
      - Its floorplan had the core 17.5 um inside the die, where ``syn/config.mk`` gives 20 um, and its detailed

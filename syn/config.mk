@@ -205,7 +205,6 @@ REPAIR_BUFFER_PERCENT_rsc_map_buffer_pnr = 100
 # most of them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
 PLACE_DENSITY_rsc_map_llr_pnr = 0.4
 GRT_LAYER_ADJUSTMENT_rsc_map_llr_pnr = Metal2 0.3 Metal3 0.2 Metal4 0.05 Metal5 0.05
-export SYNTH_MEMORY_MAX_BITS = $(or $(call unit_setting,SYNTH_MEMORY_MAX_BITS),4096)
 
 ifeq ($(DESIGN_NAME),rsc_job_engine_pnr)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
