@@ -709,7 +709,7 @@ measured on commit 928ee7d unless the table gives another.
    * - ``rsc_map_recursion_pnr``
      - 7,395
      - 33,686 (this tree)
-     - MAPRESULT
+     - misses setup, see below
    * - ``rsc_output_calc``
      - 1,935
      - 5,040
@@ -752,7 +752,17 @@ delay cells on the shared part of those paths, up to 16 on one path, and setup a
 after global routing to -0.563 ns after detailed routing. Its timing repair now keeps 1.5 ns of setup slack
 (``SETUP_SLACK_MARGIN_rsc_iter_ctrl_pnr_steps2``), so that hold cells go where they leave it, and the layout passes.
 
-MAPPARAGRAPH
+The max-log-MAP recursion at ``STEPS`` = 2 had a path without a register from the ``nu`` port through the selects of
+the radix-4 step to the ``read_metric`` port, which missed setup by 2.941 ns at the slow corner in the floorplan step
+on commit 928ee7d. The recursion now registers its configuration at its own boundary, as the engine did before it,
+and no path from ``nu`` reaches a port. The remaining failing paths start at the ``handover_metric`` ports and run
+through the first step, the radix-4 step and the minimum after the first step into the recursion's ``metric``
+register. Before buffering they miss the 4.0 ns input budget by 0.761 ns on 80 endpoints. In the engine they run from
+the acquisition's ``metric`` register to the backward recursion's, and neither register can move across the unit
+boundary without a clock more per window, because the acquisition writes its last metrics in the clock before the
+backward pass starts from them. The layout run of this tree missed setup by 0.85 ns at the slow corner after global
+routing (``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"``), and the miss is listed in the known
+issues.
 
 The output calculation's 5,040 cells need 195 % of the core of its 240 um die at ``STEPS`` = 2, so that run gets a
 480 um die (``DIE_SIDE_rsc_output_calc_steps2``). The QPP generator also gets a 480 um die at two steps a clock,
@@ -1151,7 +1161,6 @@ an error.
      - pass
      - ``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"``
      - this tree
-MAPROW
 The table is from ``python3 scripts/pnr_table.py`` on the finished runs, apart from the last column, which names the
 commit that each run was made on. The metric manager's figures come from a detailed routing run from its global
 route with the flow's ``do-5_2_route`` and ``do-finish`` steps, and its floorplan has the core 17.5 um inside the die

@@ -274,7 +274,13 @@ Implementation and sign-off
        before the CI run. Its 16 states are fixed by the package, and it has no chain of identical stages that a layout
        top could shorten, so it is laid out whole.
    * - The max-log-MAP recursion misses setup in its layout at ``STEPS`` = 2.
-     - MAPISSUE
+     - Its worst paths start at the ``handover_metric`` ports, with their 4.0 ns input budget, and end at the
+       recursion's ``metric`` register after the first step, the radix-4 step and the minimum of the first step. On
+       this tree ``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"`` missed setup at the slow corner by
+       0.85 ns (-56.78 ns in total) after global routing. In the engine the path runs between the acquisition's and
+       the backward recursion's ``metric`` registers, and a register moved across the unit boundary would add a clock
+       to every window, so the path is left as it is after two runs (Implementation, section Two steps a clock). The
+       path between ``nu`` and ``read_metric`` that failed on commit 928ee7d no longer exists.
    * - The register file testbench draws other random configurations in its coverage build than without coverage,
        for the same seed.
      - ``regfile_slot`` at ``SEED=1`` on the small build makes 9,457 checks with coverage and 9,029 without, on
