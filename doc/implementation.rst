@@ -1161,6 +1161,7 @@ an error.
      - pass
      - ``make pnr DESIGN=rsc_iter_ctrl_pnr DESIGN_PARAMS="STEPS 2"``
      - this tree
+
 The table is from ``python3 scripts/pnr_table.py`` on the finished runs, apart from the last column, which names the
 commit that each run was made on. The metric manager's figures come from a detailed routing run from its global
 route with the flow's ``do-5_2_route`` and ``do-finish`` steps, and its floorplan has the core 17.5 um inside the die
