@@ -761,8 +761,8 @@ register. Before buffering they miss the 4.0 ns input budget by 0.761 ns on 80 e
 the acquisition's ``metric`` register to the backward recursion's, and neither register can move across the unit
 boundary without a clock more per window, because the acquisition writes its last metrics in the clock before the
 backward pass starts from them. The layout run of this tree missed setup by 0.85 ns at the slow corner after global
-routing (``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"``), and the miss is listed in the known
-issues.
+routing (``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"``) and was stopped in its first detailed
+routing pass, and the miss is listed in the known issues.
 
 The output calculation's 5,040 cells need 195 % of the core of its 240 um die at ``STEPS`` = 2, so that run gets a
 480 um die (``DIE_SIDE_rsc_output_calc_steps2``). The QPP generator also gets a 480 um die at two steps a clock,

@@ -277,7 +277,8 @@ Implementation and sign-off
      - Its worst paths start at the ``handover_metric`` ports, with their 4.0 ns input budget, and end at the
        recursion's ``metric`` register after the first step, the radix-4 step and the minimum of the first step. On
        this tree ``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"`` missed setup at the slow corner by
-       0.85 ns (-56.78 ns in total) after global routing. In the engine the path runs between the acquisition's and
+       0.85 ns (-56.78 ns in total) after global routing, and was stopped in detailed routing to leave the machine to
+       the CI run. In the engine the path runs between the acquisition's and
        the backward recursion's ``metric`` registers, and a register moved across the unit boundary would add a clock
        to every window, so the path is left as it is after two runs (Implementation, section Two steps a clock). The
        path between ``nu`` and ``read_metric`` that failed on commit 928ee7d no longer exists.
