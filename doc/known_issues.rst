@@ -244,11 +244,11 @@ Implementation and sign-off
        is of the slow corner alone, so the figures of the boundary paths are those of the model.
    * - ``make pnr BUILD=small`` has not been run, and the units whose RTL took the ``STEPS`` parameter have no layout
        of their current RTL at ``STEPS`` = 1.
-     - The metric manager, the exchange units, the output calculator, the LLR store, the QPP generator, the
-       iteration controller's layout top and the max-log-MAP recursion differ in logic from their last passing
-       layouts even at one step a clock (for example the output calculator's held results). Those layouts are from
-       before the parameter, and Implementation, section Layout results, gives the commit of each.
-       ``make synth BUILD=small`` of this tree times these units before placement with 5.100 ns of worst slack.
+     - The metric manager, the reliability update, the output calculator, the QPP generator and the max-log-MAP
+       recursion differ in logic from their last passing layouts even at one step a clock (for example the output
+       calculator's held results). Those layouts are from before the parameter, and Implementation, section Layout
+       results, gives the commit of each. ``make synth BUILD=small`` on commit 063b8f6 times these units before
+       placement with 5.100 ns of worst slack.
    * - ``make synth`` and ``make gate`` were not run on this tree.
      - Their figures are from commit 063b8f6, with the large build's engine runs from commit aeba0d2. Since then the
        metric manager and the max-log-MAP recursion register their configuration and step input at their own
@@ -264,8 +264,18 @@ Implementation and sign-off
        calculation, LLR store and QPP generator at ``STEPS`` = 2 passed on commit 928ee7d, whose RTL of those units is
        the same apart from the ID register's version constant in the package. These were not run again after their
        RTL changed: the decision memory and the encoder (commit f426f43, before the dual-port form of ``rsc_ram``), the
-       LLR stage (commit 214b08a), the output packer (commit 0bbcac5), the job engine and the register file (commit
-       c074434, the register file now at ``STEPS`` = 2), and the alpha buffer in its 16-entry form of ``STEPS`` = 2.
+       LLR stage and the job engine (commit c074434), the output packer (commit 0bbcac5), the register file (commit
+       c074434, now at ``STEPS`` = 2), and the alpha buffer in its 16-entry form of ``STEPS`` = 2. A Yosys comparison
+       of the synthesized logic of those commits with this tree's, with registers matched by name and the macros
+       left out, found the decision memory, LLR stage, output packer and job engine equal, the encoder equal apart
+       from one unused port bit, and the register file different only in its ID read constants. It is not a layout,
+       and eqy was not run.
+   * - Part of the decoder's logic is in no layout.
+     - ``make pnr`` lays out the units, not the logic that joins them: ``rsc_decoder``, the inner schedule and pass,
+       the prior crossbars, the outer reader and gearboxes, the output gearboxes and the own logic of each SISO and
+       max-log-MAP engine (about 26,200 flop bits in the large build, read from a Yosys elaboration). The iteration
+       controller is laid out at S = 2 only, the max-log-MAP recursion only in its backward form, and no passing
+       layout holds ``rsc_acs_radix4``. That logic is timed only by ``make synth`` before placement.
    * - The metric manager is not laid out at ``STEPS`` = 2.
      - It now registers its configuration and step input at its own boundary, and before buffering its input ports
        have 10.437 ns of setup slack and its output ports 0.704 ns (Implementation, section Two steps a clock). Its
