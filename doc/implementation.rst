@@ -1267,6 +1267,10 @@ with one slot per core and the small build's with half as many. Lint, elab, form
 priority (``nice`` 10) and take the cores that the tests leave idle. A testbench compile, a formal task and a mutant
 are each stopped after an hour.
 
+The run of commit be87125 passed in 59 min 26 s (3,566 s), with a layout of 4 threads on the machine for its first
+16 minutes. Its steps ended after 1,991 s (small build's tests), 3,283 s (lint), 3,333 s (elab), 3,382 s (large
+build's tests), 3,473 s (mutants) and 3,566 s (formal), and its CPU time was not measured.
+
 The run of commit e107d4e, with no other build on the 8-core machine, passed in 69 min 51 s and used 486 minutes of
 user and 21 minutes of system CPU time. The table gives the time at which each step ended.
 

@@ -227,7 +227,8 @@ Implementation and sign-off
        four banks). ``rsc_ram`` keeps padded macro columns for arrays mapped by size, because the floorplan of the
        iteration controller places each of its macros by instance name.
    * - CI misses its half hour.
-     - ``bash .ci/run`` on commit e107d4e took 69 min 51 s on 8 cores with no other build on the machine, and passed.
+     - ``bash .ci/run`` on commit be87125 took 59 min 26 s on 8 cores, with a layout beside it for its first 16
+       minutes, and passed. On commit e107d4e it took 69 min 51 s with no other build on the machine, and passed.
        It used 486 minutes of user and 21 minutes of system CPU time, so the cores were busy for nearly the whole run,
        and only less work, not another order of the steps, would shorten it. The large build's top-level tests take
        16,150 s of its 20,016 s of test time, and the coverage compile of its top-level testbench takes 1,638 s, of

@@ -88,8 +88,8 @@ Each figure names the command that measured it, and a figure measured on other R
 | Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 41 faults, 24 drawn in control logic and 17 in other logic: 38 killed, 1 proved equivalent with eqy and 2 waived with a reason, so none survives. The rows whose lines moved into `rsc_acs` or changed with the `STEPS` parameter follow their new text | `make mutants` (run by `bash .ci/run`) |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.100 ns, no failing path, max-log-MAP recursions 7.729 ns; large build at two steps a clock 2.634 ns, no failing path, on the max-log-MAP recursions, with the SOVA radix-4 add-compare-select at 5.974 ns, the register exchange at 7.082 ns (reliability update) and 8.487 ns (hard decisions) and the rest of the build at 6.236 ns, timed in split runs with the engine runs on commit aeba0d2 (Implementation, section Synthesis and timing) | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 509,859 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,190 cells (1.37 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 4,285,935 cells (56.14 mm^2) and 50 macros (5.93 mm^2), one max-log-MAP engine 186,222 cells (2.80 mm^2) beside one SOVA engine of 325,854 cells (3.83 mm^2), the engines from commit aeba0d2 | same runs |
-| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build 99.2 % of lines (4,218 of 4,252) and 98.4 % of branches (2,335 of 2,373) over its 301 tests that ran to the end, small build 99.0 % (4,007 of 4,048) and 97.7 % (2,167 of 2,219) over 188, every cover point hit (141 on the large build, 104 on the small). The three listed known failures leave no coverage data | `bash .ci/run`, which runs `make test BUILD=large COVERAGE=1`, `BUILD=small` and `make coverage` |
-| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 69 min 51 s on 8 cores with no other build on the machine, passed, with 486 min of user and 21 min of system CPU time, so missed (Known issues). Large build 301 passed and 2 known failures, small build 188 passed and 1 known failure | `bash .ci/run`, which runs `make ci` |
+| Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build 99.1 % of lines (4,226 of 4,266) and 98.3 % of branches (2,335 of 2,375) over its 301 tests that ran to the end, small build 98.8 % (4,018 of 4,065) and 97.6 % (2,170 of 2,224) over 188, every cover point hit (141 on the large build, 104 on the small). The three listed known failures leave no coverage data | `bash .ci/run`, which runs `make test BUILD=large COVERAGE=1`, `BUILD=small` and `make coverage` |
+| CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 59 min 26 s on 8 cores, passed, with a layout beside it for its first 16 minutes, so missed (Known issues). The run of commit e107d4e with no other build on the machine took 69 min 51 s and 486 min of user and 21 min of system CPU time. Large build 301 passed and 2 known failures, small build 188 passed and 1 known failure | `bash .ci/run`, which runs `make ci` |
 | Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | `make pnr` fails on this tree: the metric manager at `STEPS` = 2 was not laid out and the max-log-MAP recursion at `STEPS` = 2 misses setup at the slow corner (0.85 ns after global routing, from the `handover_metric` ports), see known issues. On this tree the reliability update at `STEPS` = 2 (0.266 ns setup slow, 0.157 ns hold fast, 33,320 nets routed), the iteration controller at `STEPS` = 2 (0.642, 0.034), the frame synchronizer (3.686, 0.095), the ingress (6.408, 0.206) and the AXI manager (5.829, 0.097) pass. At `STEPS` = 2 on commit 928ee7d, whose RTL of these units is the same, the hard decision traceback (0.670, 0.074), the output calculation (4.028, 0.163), the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass. The decision memory, encoder, LLR stage, output packer, job engine and register file passed on the earlier commits given in Implementation, section Layout results, and were not laid out again after their RTL changed; the alpha buffer's 16-entry form was not laid out | `make pnr` (every line of `syn/pnr_large.list`), or `make pnr DESIGN=<top> DESIGN_PARAMS="..."` for one line, then `python3 scripts/pnr_table.py --list syn/pnr_large.list` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
