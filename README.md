@@ -84,7 +84,7 @@ Each figure names the command that measured it, and a figure measured on other R
 | Distance of the segment schedule from the whole-frame decode (S = 1) at a BER of 1e-4, same code | none set | 0.57 dB (whole frame 13.60 dB), measured on commit ab57aae | same runs |
 | Sync recovery after a slip of 1 to 7 symbols, K = 64, rate 1/2 | at most the damaged frame lost and relock at the next marker in 99 % of trials, at the Eb/N0 of the model's BER of 1e-4 | 1,000 of 1,000 trials (100.00 %) at Eb/N0 = 2.02 dB, measured on commit b5b3444 | `make test BUILD=small TEST=sync_slip SEED=11` |
 | Bounded recovery, cycles from an abort, AXI error response or parity error to the completion write and the next descriptor fetch | completion written and ready again within 256 cycles | at most 176 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests on commit c2fa031, which counted parity cases from the flip, at most 77 cycles (large build) and 85 cycles (small build) from the failing read in `top_parity` with seeds 1 to 10, measured on commit 20fbf91 | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity`, `make test BUILD=large TEST=top_parity SEED=n` and `BUILD=small`, n = 1 to 10 |
-| Formal properties (interleaver banks and ports, one and two steps a clock, normalization, metric manager against single steps, completion progress) | all proved | 671 of 671 proved, unbounded (interleaver 67, metric manager 186, max-log-MAP recursion 405, job engine 13), 36 tasks in 4,137 s with 4 at a time at a lower priority beside the rest of CI; the two-step metric manager tasks hold under three lemmas that no task proves (Known issues) | `make formal` (run by `bash .ci/run`) |
+| Formal properties (interleaver banks and ports, one and two steps a clock, normalization, metric manager against single steps, completion progress) | all proved | 671 of 671 proved, unbounded (interleaver 67, metric manager 186, max-log-MAP recursion 405, job engine 13), 36 tasks in 3,531 s with 4 at a time at a lower priority beside the rest of CI; the two-step metric manager tasks hold under three lemmas that no task proves (Known issues) | `make formal` (run by `bash .ci/run`) |
 | Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 41 faults, 24 drawn in control logic and 17 in other logic: 38 killed, 1 proved equivalent with eqy and 2 waived with a reason, so none survives. The rows whose lines moved into `rsc_acs` or changed with the `STEPS` parameter follow their new text | `make mutants` (run by `bash .ci/run`) |
 | Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.100 ns, no failing path, max-log-MAP recursions 7.729 ns; large build at two steps a clock 2.634 ns, no failing path, on the max-log-MAP recursions, with the SOVA radix-4 add-compare-select at 5.974 ns, the register exchange at 7.082 ns (reliability update) and 8.487 ns (hard decisions) and the rest of the build at 6.236 ns, timed in split runs with the engine runs on commit aeba0d2 (Implementation, section Synthesis and timing) | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 509,859 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,190 cells (1.37 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 4,285,935 cells (56.14 mm^2) and 50 macros (5.93 mm^2), one max-log-MAP engine 186,222 cells (2.80 mm^2) beside one SOVA engine of 325,854 cells (3.83 mm^2), the engines from commit aeba0d2 | same runs |
