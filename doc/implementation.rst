@@ -383,7 +383,8 @@ as ``rsc_frame_sync_pnr``. Each layout top has flat ports, because the flow's fr
 top, and it sets the large build's parameters (S = 8) unless this section says otherwise. ``DESIGN_PARAMS`` overrides
 them, and a unit with flat ports of its own (such as ``rsc_ram``) can be named directly. The SISO engine is laid out by
 its sub-units (``rsc_output_calc``, ``rsc_metric_manager``, ``rsc_htu`` and ``rsc_rtu_pnr``), and so is the
-max-log-MAP engine (see Max-log-MAP engine below). At the end of each run
+max-log-MAP engine (see Max-log-MAP engine below). The units of the decoder's inner and outer halves are laid out
+from their own modules (see Decoder halves below). At the end of each run
 ``syn/final_checks.tcl`` writes the worst setup and hold slack of each corner and the routed net count to
 ``reports/.../6_final_checks.rpt``, which ``scripts/pnr_table.py`` reads with the flow's own reports.
 
@@ -392,7 +393,8 @@ list of ``BUILD`` (large unless you set it), or the file that ``PNR_LIST`` names
 ``DESIGN_PARAMS`` that give it the build's parameters, such as ``rsc_dec_mem S 8 DEPTH 33``, and ``#`` starts a
 comment. The large build's list sets ``STEPS`` = 2 on every top that has the parameter. The iteration controller keeps
 the S = 2 of its reduced top there, and the large build's decision memory has a line of its own. In the small build's
-list the tops with an S parameter get S = 2, and the decision memory is laid out inside the iteration controller.
+list the tops with an S parameter get S = 2, the output gearbox gets the small build's decision memory depth, and the
+decision memory is laid out inside the iteration controller.
 
 Each layout runs in a work folder named after its top and parameters, such as ``build/pnr/rsc_metric_manager-STEPS2``,
 or ``build/pnr/<top>`` when it has none, and the flow's output goes to a log beside it
@@ -602,8 +604,8 @@ Three units have a layout top of reduced size:
 
 Every layout top elaborates ``STEPS`` = 1 unless ``DESIGN_PARAMS`` sets it. The tops of the LLR store, the QPP
 generator, the iteration controller, the SOVA engine and its reliability update, and the max-log-MAP engine and
-recursion have a ``STEPS`` parameter, and so do the SISO sub-units that are laid out from their own modules. The
-section Two steps a clock below gives their layouts at ``STEPS`` = 2.
+recursion have a ``STEPS`` parameter, and so do the SISO sub-units and the units of the decoder halves that are laid
+out from their own modules. The section Two steps a clock below gives their layouts at ``STEPS`` = 2.
 
 The job engine's layout top has 5,575 port bits, which are the selected slot's configuration, the two job ports and one
 port for the CRC column matrix that the decoder and the encoder share. Two tracks apart they would need a 1,270 um die,
@@ -667,6 +669,105 @@ synthesis step, this tree). Every write data bit of a buffer goes from its port 
 flops, so the buffer is repaired for hold to a 0.1 ns margin with a buffer limit of 100 %, as the other units with flop
 inputs. The LLR stage's first detailed routing pass at a placement density of 0.6 ended with 21,883 violations on commit b97b4d6, most of
 them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
+
+Decoder halves
+~~~~~~~~~~~~~~
+
+The units that run the inner and outer halves of an iteration have flat ports of their own, with packed structures and
+enumerations but no interfaces, so each is laid out from its module and needs no layout top in ``syn/units/``. Their
+lines give them the build's ``S`` and ``STEPS``. The output gearbox's ``DEC_DEPTH`` defaults to the large build's
+decision memory depth of 33 words, so the small build's line sets it to 129. The only memory that the flow's synthesis
+finds in these units is the outer gearbox FIFO of 256 bits at ``STEPS`` = 2, well under its limit of 4,096 bits.
+
+The cells and cell area below are from the flow's synthesis step on this tree, with the buffers of its ABC script, for
+example ``make pnr DESIGN=rsc_inner_sched DESIGN_PARAMS="S 8 STEPS 2" PNR_STEP=synth``. None of these units has been
+laid out yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 16 16 11 12 11
+
+   * - Layout top
+     - Instances in the decoder
+     - ``DESIGN_PARAMS``, large build
+     - ``DESIGN_PARAMS``, small build
+     - Cells, large build
+     - Cell area, large build (um^2)
+     - Cells, small build
+   * - ``rsc_inner_sched``
+     - 1
+     - ``S 8 STEPS 2``
+     - ``S 2``
+     - 27,575
+     - 336,207
+     - 2,740
+   * - ``rsc_inner_pass``
+     - 1
+     - ``S 8 STEPS 2``
+     - ``S 2``
+     - 12,150
+     - 159,379
+     - 1,607
+   * - ``rsc_outer_reader``
+     - 1
+     - ``S 8 STEPS 2``
+     - ``S 2``
+     - 2,652
+     - 37,184
+     - 983
+   * - ``rsc_outer_gearbox``
+     - one per lane
+     - ``STEPS 2``
+     - none
+     - 4,274
+     - 64,018
+     - 1,527
+   * - ``rsc_out_gearbox``
+     - one per lane
+     - ``STEPS 2``
+     - ``DEC_DEPTH 129``
+     - 1,144
+     - 17,470
+     - 820
+
+The inner schedule holds the prior crossbar ``rsc_prior_xbar`` of each step, two in the large build, so the crossbar
+has no line of its own. It has no clock and no register, and on its own at S = 8 it synthesizes to 1,081 cells. The
+inner schedule and the correction pass also hold a QPP generator each.
+
+The floorplan step of each line of the large build (``PNR_STEP=floorplan``, before placement and without wires) meets
+setup at the slow corner. The worst path of the inner schedule, the correction pass and the outer reader runs from an
+input port to an output port without a register, so it spends both 4.0 ns port budgets. It goes from ``der`` to
+``o2i_req`` in the inner schedule (2.44 ns of slack) and the correction pass (3.07 ns), and from ``w`` to ``i2o_req``
+in the outer reader (3.81 ns). In the decoder these inputs come from a register of the job engine, and the requests go
+through the port joins of ``rsc_decoder`` to the extrinsic array macros. The outer gearbox has 6.53 ns of slack and the
+output gearbox 9.02 ns.
+
+The own logic of ``rsc_decoder`` and of each engine is in no layout. In the decoder it is mostly the selects of the
+steps and results of each lane and the joins of the extrinsic array ports. The table gives its cells from a Yosys
+mapping with the typical corner cells and ABC's default script, with the units below it as black boxes. The flow's
+synthesis step gives about 1.5 times the cells of that mapping (12,150 against 8,108 for the correction pass of the
+large build), so every part is well under 40,000 cells. A whole engine is not, because the same mapping gives 61,752
+cells for the max-log-MAP engine at ``STEPS`` = 1, and a SISO engine is about 326,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Own logic
+     - Cells at ``STEPS`` = 1
+     - Cells at ``STEPS`` = 2
+   * - ``rsc_siso_engine``, without its four sub-units
+     - 2,679
+     - 4,819
+   * - ``rsc_map_engine``, without its recursions, LLR stages and buffers
+     - 1,194
+     - 1,933
+   * - ``rsc_decoder``, small build (S = 2) and large build (S = 8)
+     - 1,028
+     - 4,592
+
+The decoder's own logic is nearly all selects, with 5 flops in the large build, so a layout of it alone would hold
+little more than paths from port to port.
 
 Two steps a clock
 ~~~~~~~~~~~~~~~~~

@@ -57,7 +57,7 @@ You need GNU make, gcc, Verilator 5.052, slang, Yosys with the slang frontend, S
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which runs lint, test on both builds with coverage, elab, formal and mutants side by side, then coverage |
 
-The whole design is far past 40,000 cells, so `make pnr` lays out each build unit by unit, with the one config `syn/config.mk` and the one SDC `syn/rsc.sdc`. The SOVA and max-log-MAP engines are laid out by their sub-units and the large build's decision memory on its own. The reliability update, the iteration controller and the register file have layout tops of reduced size (Implementation, sections Layout and Layout tops of reduced size).
+The whole design is far past 40,000 cells, so `make pnr` lays out each build unit by unit, with the one config `syn/config.mk` and the one SDC `syn/rsc.sdc`. The SOVA and max-log-MAP engines are laid out by their sub-units and the large build's decision memory on its own. The inner schedule, correction pass, outer reader and lane gearboxes of the decoder are laid out from their own modules, and the own logic of the decoder and of each engine is in no layout. The reliability update, the iteration controller and the register file have layout tops of reduced size (Implementation, sections Layout and Layout tops of reduced size).
 
 ## Results
 
@@ -90,7 +90,7 @@ Each figure names the command that measured it, and a figure measured on other R
 | Area, standard cells before buffering and SRAM macros | none set | small build 509,859 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,190 cells (1.37 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 4,285,935 cells (56.14 mm^2) and 50 macros (5.93 mm^2), one max-log-MAP engine 186,222 cells (2.80 mm^2) beside one SOVA engine of 325,854 cells (3.83 mm^2), the engines from commit aeba0d2 | same runs |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build 99.1 % of lines (4,226 of 4,266) and 98.3 % of branches (2,335 of 2,375) over its 301 tests that ran to the end, small build 98.8 % (4,018 of 4,065) and 97.6 % (2,170 of 2,224) over 188, every cover point hit (141 on the large build, 104 on the small). The three listed known failures leave no coverage data | `bash .ci/run`, which runs `make test BUILD=large COVERAGE=1`, `BUILD=small` and `make coverage` |
 | CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 59 min 26 s on 8 cores, passed, with a layout beside it for its first 16 minutes, so missed (Known issues). The run of commit e107d4e with no other build on the machine took 69 min 51 s and 486 min of user and 21 min of system CPU time. Large build 301 passed and 2 known failures, small build 188 passed and 1 known failure | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | `make pnr` fails on this tree: the metric manager at `STEPS` = 2 was not laid out and the max-log-MAP recursion at `STEPS` = 2 misses setup at the slow corner (0.85 ns after global routing, from the `handover_metric` ports), see known issues. On this tree the reliability update at `STEPS` = 2 (0.266 ns setup slow, 0.157 ns hold fast, 33,320 nets routed), the iteration controller at `STEPS` = 2 (0.642, 0.034), the frame synchronizer (3.686, 0.095), the ingress (6.408, 0.206) and the AXI manager (5.829, 0.097) pass. At `STEPS` = 2 on commit 928ee7d, whose RTL of these units is the same, the hard decision traceback (0.670, 0.074), the output calculation (4.028, 0.163), the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass. The decision memory, encoder, LLR stage, output packer, job engine and register file passed on the earlier commits given in Implementation, section Layout results, and were not laid out again after their RTL changed; the alpha buffer's 16-entry form was not laid out | `make pnr` (every line of `syn/pnr_large.list`), or `make pnr DESIGN=<top> DESIGN_PARAMS="..."` for one line, then `python3 scripts/pnr_table.py --list syn/pnr_large.list` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | `make pnr` fails on this tree: the metric manager at `STEPS` = 2 was not laid out and the max-log-MAP recursion at `STEPS` = 2 misses setup at the slow corner (0.85 ns after global routing, from the `handover_metric` ports), see known issues. The units of the decoder halves have lines in both lists and have not been laid out. On this tree the reliability update at `STEPS` = 2 (0.266 ns setup slow, 0.157 ns hold fast, 33,320 nets routed), the iteration controller at `STEPS` = 2 (0.642, 0.034), the frame synchronizer (3.686, 0.095), the ingress (6.408, 0.206) and the AXI manager (5.829, 0.097) pass. At `STEPS` = 2 on commit 928ee7d, whose RTL of these units is the same, the hard decision traceback (0.670, 0.074), the output calculation (4.028, 0.163), the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass. The decision memory, encoder, LLR stage, output packer, job engine and register file passed on the earlier commits given in Implementation, section Layout results, and were not laid out again after their RTL changed; the alpha buffer's 16-entry form was not laid out | `make pnr` (every line of `syn/pnr_large.list`), or `make pnr DESIGN=<top> DESIGN_PARAMS="..."` for one line, then `python3 scripts/pnr_table.py --list syn/pnr_large.list` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
