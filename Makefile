@@ -31,11 +31,12 @@ export TMPDIR := /tmp
 
 MODEL_LISTS := -f dv/models/models.f
 
-.PHONY: help lint lint-header lint-units elab-units filelists test coverage elab model synth pnr mutants mutants-ci ci clean \
+.PHONY: help lint lint-header lint-units lint-pnr elab-units filelists test coverage elab model synth pnr mutants mutants-ci ci clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "make lint                  Verilator -Wall and slang on both builds and LINT_UNITS, register header compile"
+	@echo "make lint                  Verilator -Wall and slang on both builds and LINT_UNITS, register header compile,"
+	@echo "                           test of the layout scripts"
 	@echo "make test BUILD=large|small [TEST=name] [SEED=n] [COVERAGE=1]"
 	@echo "make coverage              line, branch and cover-point figures from make test COVERAGE=1"
 	@echo "make elab                  Yosys latch, loop and driver checks on both builds and LINT_UNITS"
@@ -56,8 +57,12 @@ help:
 filelists:
 	@scripts/check_filelists.sh
 
-lint: filelists lint-header $(addprefix lint-,$(BUILDS)) lint-units
+lint: filelists lint-header $(addprefix lint-,$(BUILDS)) lint-units lint-pnr
 	@echo "lint: PASS"
+
+# Layout stamps and results table on fake work folders
+lint-pnr:
+	python3 scripts/pnr_scripts_test.py
 
 # Register header compiled as C and C++ against values of the Interface specification
 HEADER_FLAGS := -Wall -Wextra -Werror -pedantic -Isw -fsyntax-only
@@ -193,6 +198,9 @@ synth-model:
 # Place and route with the stock flow
 # Plain make pnr lays out every line of PNR_LIST, a layout top and its DESIGN_PARAMS, and DESIGN
 # names one layout. Each runs in a work folder named after the top and its parameters.
+# The flow redoes a step only when a file that it tracks is newer than the step's result, and it
+# tracks neither syn/config.mk nor several hook scripts. Each layout therefore starts with a stamp
+# of its inputs in the work folder, and a folder whose stamp differs is cleared first.
 DESIGN ?=
 DESIGN_PARAMS ?=
 PNR_LIST ?= syn/pnr_$(BUILD).list
@@ -226,6 +234,7 @@ pnr-layout:
 		{ echo "FAIL: DESIGN_PARAMS \"$(DESIGN_PARAMS)\" is not pairs of name and value"; exit 1; }
 	@test -f $(FLOW_HOME)/Makefile || { echo "FAIL: no OpenROAD flow at $(FLOW_HOME)"; exit 1; }
 	@echo "pnr: $(DESIGN)$(if $(DESIGN_PARAMS), ($(DESIGN_PARAMS))), work folder $(PNR_WORK)"
+	python3 scripts/pnr_stamp.py prepare --work $(PNR_WORK) $(DESIGN) $(DESIGN_PARAMS)
 	$(FLOW_MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		WORK_HOME=$(abspath $(PNR_WORK)) DESIGN_NAME=$(DESIGN) \
 		VERILOG_TOP_PARAMS="$(DESIGN_PARAMS)" $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES)) $(PNR_STEP)

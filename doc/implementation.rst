@@ -9,7 +9,8 @@ build is laid out one unit at a time with the OpenROAD flow (``make pnr``), and 
 simulated with the top-level testbench (``make gate``).
 
 ``make lint`` also compiles ``sw/rsc_regs.h`` with gcc and g++ against values taken from the Interface specification
-(``dv/sw/rsc_regs_check.c``). ``make test BUILD=large COVERAGE=1`` compiles the same tests with line and cover-point
+(``dv/sw/rsc_regs_check.c``), and it tests the input stamps and the results table of the layouts on fake work folders
+(``scripts/pnr_scripts_test.py``, see Layout). ``make test BUILD=large COVERAGE=1`` compiles the same tests with line and cover-point
 coverage, and each test leaves ``coverage.dat`` in its output folder. ``make coverage`` reads that data and gives the
 line, branch and cover-point figures of both builds, with the exclusions of ``dv/coverage/exclusions.tsv``.
 ``make elab`` has Yosys read the whole design and fails on any latch, combinational loop, undriven or multiply driven
@@ -391,7 +392,8 @@ from their own modules (see Decoder halves below). At the end of each run
 The layouts of each build are listed in ``syn/pnr_large.list`` and ``syn/pnr_small.list``, and ``make pnr`` takes the
 list of ``BUILD`` (large unless you set it), or the file that ``PNR_LIST`` names. Each line holds a layout top and the
 ``DESIGN_PARAMS`` that give it the build's parameters, such as ``rsc_dec_mem S 8 DEPTH 33``, and ``#`` starts a
-comment. The large build's list sets ``STEPS`` = 2 on every top that has the parameter. The iteration controller keeps
+comment. Every line of a top with a ``STEPS`` parameter gives ``STEPS``, 2 in the large build's list and 1 in the small
+build's, because the value picks the unit's settings (see below). The iteration controller keeps
 the S = 2 of its reduced top there, and the large build's decision memory has a line of its own. In the small build's
 list the tops with an S parameter get S = 2, the output gearbox gets the small build's decision memory depth, and the
 decision memory is laid out inside the iteration controller.
@@ -405,6 +407,19 @@ not stop the others. ``scripts/pnr_table.py`` then prints the results table of t
 ``make pnr`` fails when a flow failed or when the table fails a layout. Run it again to resume, because the flow skips
 the steps that have finished. ``make pnr-table`` prints the table alone.
 
+The flow redoes a step only when a file that it tracks is newer than the step's result. It tracks the RTL, the SDC and
+some of the floorplan and routing scripts, but not the settings in ``syn/config.mk``, and it misses a change that
+leaves a file older than the result, such as a file restored with its old time. Before the flow starts, ``make pnr``
+therefore writes a stamp of the layout's inputs to ``layout.stamp`` in the work folder. It holds the ``DESIGN_PARAMS``
+and the SHA-256 hash of every file of this tree that the layout reads, which are ``syn/config.mk``, the RTL file list
+and its files, the SDC and hook scripts that ``syn/config.mk`` names, and the top's own files in ``syn/units/`` with the
+scripts that they source. When the work folder holds a layout whose stamp is missing or differs, ``make pnr`` removes
+the flow's results and starts that layout over, and it names the files that changed. Note that a change to any RTL
+file or to ``syn/config.mk`` starts every layout over, because the flow reads the whole file list for each top.
+``scripts/pnr_stamp.py`` computes the stamp for ``make pnr`` and for the results table alike, and
+``python3 scripts/pnr_stamp.py check --work build/pnr/rsc_htu-STEPS2 rsc_htu STEPS 2`` compares one work folder with
+the tree.
+
 ``make pnr DESIGN=<top> DESIGN_PARAMS="..."`` runs one layout in the same work folder, with the flow's output on the
 terminal, and ``PNR_STEP=place`` stops it after placement. ``PNR_STEP`` without ``DESIGN`` stops every layout of the
 list at that step and leaves out the table. ``syn/config.mk`` has no default top, so the flow stops with an error
@@ -412,7 +427,9 @@ when it is started without one.
 
 A setting that differs between units is given in ``syn/config.mk`` by a variable named after the layout top, such as
 ``DIE_SIDE_rsc_encoder_pnr``. Where a unit needs another setting at two steps a clock, a variable that also ends in the
-top's ``STEPS`` value, such as ``DIE_SIDE_rsc_llr_store_pnr_steps2``, takes precedence in a run at that value.
+top's ``STEPS`` value, such as ``DIE_SIDE_rsc_llr_store_pnr_steps2``, takes precedence in a run at that value. The
+value is the one in ``DESIGN_PARAMS``, not the top's own default, so ``syn/config.mk`` stops the flow when a top
+with a ``STEPS`` parameter is started without it, or a top without one with it.
 
 .. list-table::
    :header-rows: 1
@@ -602,10 +619,11 @@ Three units have a layout top of reduced size:
   (12,418 buffers) with all four (``DESIGN_PARAMS="SLOTS 4"``), above it, because each slot adds about 4,000 cells of
   registers, selection and buffers.
 
-Every layout top elaborates ``STEPS`` = 1 unless ``DESIGN_PARAMS`` sets it. The tops of the LLR store, the QPP
-generator, the iteration controller, the SOVA engine and its reliability update, and the max-log-MAP engine and
-recursion have a ``STEPS`` parameter, and so do the SISO sub-units and the units of the decoder halves that are laid
-out from their own modules. The section Two steps a clock below gives their layouts at ``STEPS`` = 2.
+The tops of the LLR store, the QPP generator, the iteration controller, the register file, the SOVA engine and its
+reliability update, and the max-log-MAP engine, recursion and buffer have a ``STEPS`` parameter, and so do the SISO
+sub-units and the units of the decoder halves that are laid out from their own modules. ``make pnr`` lays them out
+with the ``STEPS`` that ``DESIGN_PARAMS`` gives, and the section Two steps a clock below gives their layouts at
+``STEPS`` = 2.
 
 The job engine's layout top has 5,575 port bits, which are the selected slot's configuration, the two job ports and one
 port for the CRC column matrix that the decoder and the encoder share. Two tracks apart they would need a 1,270 um die,
@@ -663,9 +681,9 @@ engine's own control, its bank read select and the wires between its sub-units a
 The flow's synthesis refuses an array of flops over 4,096 bits. ``rsc_map_buffer`` therefore splits an array above
 that size into banks by its upper address bits, with the read select after the banks. The alpha buffer of 32 entries
 of 131 bits (4,192 bits, ``STEPS`` = 1) is two banks of 16 entries, and no unit raises the flow's limit. The layout top
-``rsc_map_buffer_pnr`` takes ``STEPS`` and builds the large build's form of 16 entries unless
-``DESIGN_PARAMS="STEPS 1"`` is given, which synthesizes to 12,231 cells, against 5,811 cells at ``STEPS`` = 2 (flow
-synthesis step, this tree). Every write data bit of a buffer goes from its port through a write enable select to its
+``rsc_map_buffer_pnr`` builds the form of 32 entries with ``DESIGN_PARAMS="STEPS 1"``, which synthesizes to 12,231
+cells, and the large build's form of 16 entries with ``DESIGN_PARAMS="STEPS 2"``, which synthesizes to 5,811 cells
+(flow synthesis step, this tree). Every write data bit of a buffer goes from its port through a write enable select to its
 flops, so the buffer is repaired for hold to a 0.1 ns margin with a buffer limit of 100 %, as the other units with flop
 inputs. The LLR stage's first detailed routing pass at a placement density of 0.6 ended with 21,883 violations on commit b97b4d6, most of
 them Metal2 spacing and shorts, so it gets the output packer's density and layer settings.
@@ -777,7 +795,7 @@ The large build takes two steps a clock, so a unit whose RTL took the ``STEPS`` 
 and the QPP generator keep the large build's S = 8. The iteration controller keeps the reduced S = 2 of its layout top,
 where its extrinsic banks become four dual-port macros each (see Macro floorplans). These are the lines of
 ``syn/pnr_large.list``, and each run at ``STEPS`` = 2 has a work folder apart from the run of the same top at one step
-a clock, such as ``build/pnr/rsc_htu-STEPS2`` beside ``build/pnr/rsc_htu``.
+a clock, such as ``build/pnr/rsc_htu-STEPS2`` beside ``build/pnr/rsc_htu-STEPS1`` of the small build.
 
 The LLR stage ``rsc_map_llr`` has no ``STEPS`` parameter, and the engine takes one instance per step, so its layout
 above holds at two steps a clock. The alpha buffer keeps its 131 bits at ``STEPS`` = 2, where each of its two
@@ -879,9 +897,10 @@ folders. Without ``--list`` it reads every work folder and takes the parameters 
 parameters follow its top in the unit column, and the last column gives the command that lays it out. Cells are
 counted after synthesis, the cell area and utilization after routing, with the buffers that the flow adds and, for a
 unit with macros, the macros. The slack is the worst of each corner after routing, with parasitics extracted from the
-routed wires. A layout without a work folder, with incomplete reports, or with a negative slack, an unrouted net or a
-router DRC violation still gets a row, with FAIL and the reason in its result column, and the script then exits with
-an error.
+routed wires. A layout without a work folder, with a stamp that is missing or differs from the tree (see Layout), with
+incomplete reports, or with a negative slack, an unrouted net or a router DRC violation still gets a row, with FAIL and
+the reason in its result column, and the script then exits with an error. The reports of a layout of other inputs are
+not read, and a layout started before ``make pnr`` wrote stamps has none, so it fails until it is laid out again.
 
 .. list-table::
    :header-rows: 1

@@ -7,6 +7,8 @@ import os
 import re
 import sys
 
+import pnr_stamp
+
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
@@ -222,11 +224,16 @@ def main():
         try:
             if layout.error:
                 raise ReportError(layout.error)
+            pnr_stamp.layout_steps(layout.top, layout.params)
             if layout.folder not in found:
                 raise ReportError(f"no work folder {layout.folder} under {', '.join(outs)}")
-            row = unit_row(found[layout.folder], layout)
-            problems = misses(row)
-        except ReportError as error:
+
+            # Fail a layout of other inputs before reading its reports
+            work = os.path.join(found[layout.folder], "pnr", layout.folder)
+            problems = pnr_stamp.differences(work, layout.top, layout.params)
+            row = None if problems else unit_row(found[layout.folder], layout)
+            problems = problems or misses(row)
+        except (ReportError, pnr_stamp.StampError) as error:
             row = None
             problems = [str(error)]
         lines.append(table_line(layout, row, problems))

@@ -15,8 +15,13 @@ export VERILOG_TOP_PARAMS ?=
 # Settings by unit
 # A setting named after the layout top, such as DIE_SIDE_rsc_encoder_pnr, applies to that unit.
 # Where the unit's floorplan differs between one and two steps a clock, a setting that ends in
-# the top's STEPS value, such as DIE_SIDE_rsc_llr_store_pnr_steps2, comes first.
-TOP_STEPS := $(or $(shell echo '$(VERILOG_TOP_PARAMS)' | sed -nE 's/(^|.* )STEPS ([0-9]+).*/\2/p'),1)
+# the top's STEPS value, such as DIE_SIDE_rsc_llr_store_pnr_steps2, comes first. A top with a
+# STEPS parameter must get STEPS from DESIGN_PARAMS, because its own default could differ from
+# the value that picks the settings.
+TOP_STEPS := $(shell python3 $(REPO_ROOT)/scripts/pnr_stamp.py steps $(DESIGN_NAME) $(VERILOG_TOP_PARAMS))
+ifneq ($(.SHELLSTATUS),0)
+$(error $(TOP_STEPS))
+endif
 unit_setting = $(or $($(1)_$(DESIGN_NAME)_steps$(TOP_STEPS)),$($(1)_$(DESIGN_NAME)))
 unit_file = $(firstword $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_steps$(TOP_STEPS)_$(1)) \
   $(wildcard $(REPO_ROOT)/syn/units/$(DESIGN_NAME)_$(1)))
