@@ -200,7 +200,8 @@ synth-model:
 # names one layout. Each runs in a work folder named after the top and its parameters.
 # The flow redoes a step only when a file that it tracks is newer than the step's result, and it
 # tracks neither syn/config.mk nor several hook scripts. Each layout therefore starts with a stamp
-# of its inputs in the work folder, and a folder whose stamp differs is cleared first.
+# of its inputs and command-line settings in the work folder, and a folder whose stamp differs is
+# cleared first.
 DESIGN ?=
 DESIGN_PARAMS ?=
 PNR_LIST ?= syn/pnr_$(BUILD).list

@@ -413,7 +413,10 @@ leaves a file older than the result, such as a file restored with its old time. 
 therefore writes a stamp of the layout's inputs to ``layout.stamp`` in the work folder. It holds the ``DESIGN_PARAMS``
 and the SHA-256 hash of every file of this tree that the layout reads, which are ``syn/config.mk``, the RTL file list
 and its files, the SDC and hook scripts that ``syn/config.mk`` names, and the top's own files in ``syn/units/`` with the
-scripts that they source. When the work folder holds a layout whose stamp is missing or differs, ``make pnr`` removes
+scripts that they source. A setting on the make command line, such as ``PLACE_DENSITY=0.5``, takes precedence over
+``syn/config.mk`` in the flow, so the stamp also holds every such setting apart from ``DESIGN``, ``DESIGN_PARAMS``,
+``BUILD``, ``OUT``, ``NUM_CORES``, ``FLOW_HOME`` and the ``PNR_`` variables, and the results table fails a layout
+that has one. When the work folder holds a layout whose stamp is missing or differs, ``make pnr`` removes
 the flow's results and starts that layout over, and it names the files that changed. Note that a change to any RTL
 file or to ``syn/config.mk`` starts every layout over, because the flow reads the whole file list for each top.
 ``scripts/pnr_stamp.py`` computes the stamp for ``make pnr`` and for the results table alike, and

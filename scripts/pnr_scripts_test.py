@@ -54,16 +54,19 @@ class Tree:
             shutil.copytree(os.path.join(ROOT, folder), os.path.join(path, folder),
                             ignore=shutil.ignore_patterns("__pycache__"))
 
-    def run(self, *args):
-        result = subprocess.run([sys.executable, *args], cwd=self.path, capture_output=True, text=True)
+    def run(self, *args, makeflags=""):
+        # Run each script as make pnr would, with only the given command-line settings
+        env = dict(os.environ, MAKEFLAGS=makeflags)
+        result = subprocess.run([sys.executable, *args], cwd=self.path, env=env, capture_output=True, text=True)
         return result.returncode, result.stdout + result.stderr
 
     def work(self, top, params):
         return os.path.join(self.path, "build", "pnr", folder_name(top, params))
 
-    def lay_out(self, top, params, slack=None):
+    def lay_out(self, top, params, slack=None, makeflags=""):
         """What make pnr-layout does before the flow, then the reports that the flow leaves."""
-        code, output = self.run("scripts/pnr_stamp.py", "prepare", "--work", self.work(top, params), top, *params)
+        code, output = self.run("scripts/pnr_stamp.py", "prepare", "--work", self.work(top, params), top, *params,
+                                makeflags=makeflags)
         if code:
             raise RuntimeError(f"pnr_stamp.py prepare failed: {output}")
         fake_reports(self.work(top, params), top, slack)
@@ -142,9 +145,19 @@ def main():
         code, output = tree.run("scripts/pnr_stamp.py", "show", "rsc_htu", "STEPS", "1")
         write(htu_stamp, output)
         case("stamp of other DESIGN_PARAMS fails", *tree.table(list_lines), False,
-             "laid out with DESIGN_PARAMS 'STEPS 1', not 'STEPS 2'")
+             "laid out with DESIGN_PARAMS 'STEPS 1', now 'STEPS 2'")
         write(htu_stamp, stamp)
         case("restored stamp passes", *tree.table(list_lines), True, "PASS: 2 of 2 layouts pass")
+
+        # Settings on the make command line
+        tree.lay_out("rsc_htu", ["STEPS", "2"], makeflags=" -j2 -- NUM_CORES=1 PNR_ENTRY=rsc_htu\\ STEPS\\ 2 "
+                     "PLACE_DENSITY=0.5 GRT_LAYER_ADJUSTMENT=Metal2\\ 0.3 DESIGN=rsc_htu")
+        case("layout with command-line settings fails", *tree.table(list_lines), False,
+             "laid out with the make command-line settings "
+             "'GRT_LAYER_ADJUSTMENT=Metal2 0.3 PLACE_DENSITY=0.5', now none")
+        tree.lay_out("rsc_htu", ["STEPS", "2"],
+                     makeflags=" -- NUM_CORES=1 PNR_ENTRY=rsc_htu\\ STEPS\\ 2 BUILD=large")
+        case("layout with run settings only passes", *tree.table(list_lines), True, "PASS: 2 of 2 layouts pass")
 
         # List lines without the STEPS that picks a unit's settings
         os.rename(tree.work("rsc_htu", ["STEPS", "2"]), tree.work("rsc_htu", []))

@@ -13,6 +13,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 CONFIG = "syn/config.mk"
 STAMP = "layout.stamp"
 FLOW_FOLDERS = ("logs", "objects", "reports", "results")
+# Make command-line settings that only choose or place a run, with those that begin with PNR_
+RUN_SETTINGS = ("DESIGN", "DESIGN_PARAMS", "NUM_CORES", "BUILD", "OUT", "FLOW_HOME")
 
 
 class StampError(Exception):
@@ -165,9 +167,21 @@ def layout_inputs(top):
     return unique
 
 
-def stamp_text(top, params):
+def command_settings():
+    """Settings on the make command line, which the flow takes over those of syn/config.mk."""
+    match = re.search(r"(?:^| )-- (.*)$", os.environ.get("MAKEFLAGS", ""))
+    settings = []
+    for word in re.split(r"(?<!\\) ", match.group(1)) if match else []:
+        name = word.split("=", 1)[0]
+        if word and name not in RUN_SETTINGS and not name.startswith("PNR_"):
+            settings.append(word.replace("\\ ", " "))
+    return sorted(settings)
+
+
+def stamp_text(top, params, settings=()):
     layout_steps(top, params)
     lines = [f"top {top}", f"params {' '.join(params)}".rstrip()]
+    lines += [f"setting {setting}" for setting in settings]
     for path in layout_inputs(top):
         with open(os.path.join(ROOT, path), "rb") as handle:
             lines.append(f"{hashlib.sha256(handle.read()).hexdigest()}  {path}")
@@ -175,13 +189,16 @@ def stamp_text(top, params):
 
 
 def parse_stamp(text, path):
-    fields = {"top": None, "params": None}
+    fields = {"top": None, "params": None, "settings": []}
     files = {}
     for number, line in enumerate(text.splitlines(), 1):
         key = re.fullmatch(r"(top|params)(?: (.*))?", line)
+        setting = re.fullmatch(r"setting (.+)", line)
         digest = re.fullmatch(r"([0-9a-f]{64})  (\S+)", line)
         if key:
             fields[key.group(1)] = key.group(2) or ""
+        elif setting:
+            fields["settings"].append(setting.group(1))
         elif digest:
             files[digest.group(2)] = digest.group(1)
         else:
@@ -191,7 +208,11 @@ def parse_stamp(text, path):
     return fields, files
 
 
-def differences(work, top, params):
+def quoted(words):
+    return f"'{' '.join(words)}'" if words else "none"
+
+
+def differences(work, top, params, settings=()):
     """Why the layout in the work folder is not one of this tree's inputs, empty when it is."""
     path = os.path.join(work, STAMP)
     if not os.path.exists(path):
@@ -202,14 +223,17 @@ def differences(work, top, params):
             old_fields, old_files = parse_stamp(handle.read(), path)
     except StampError as error:
         return [str(error)]
-    new_fields, new_files = parse_stamp(stamp_text(top, params), "this tree")
+    new_fields, new_files = parse_stamp(stamp_text(top, params, settings), "this tree")
 
     found = []
     if old_fields["top"] != top:
         found.append(f"stamp {path} is of top {old_fields['top']}")
     if old_fields["params"] != new_fields["params"]:
-        found.append(f"laid out with DESIGN_PARAMS '{old_fields['params']}', "
-                     f"not '{new_fields['params']}'")
+        found.append(f"laid out with DESIGN_PARAMS {quoted(old_fields['params'].split())}, "
+                     f"now {quoted(params)}")
+    if old_fields["settings"] != new_fields["settings"]:
+        found.append(f"laid out with the make command-line settings {quoted(old_fields['settings'])}, "
+                     f"now {quoted(new_fields['settings'])}")
     for label, names in (
             ("changed since the layout", [n for n in new_files if old_files.get(n, new_files[n]) != new_files[n]]),
             ("not read by the layout", [n for n in new_files if n not in old_files]),
@@ -222,11 +246,12 @@ def differences(work, top, params):
 
 def prepare(work, top, params):
     """Clear a work folder of a layout of other inputs and write the stamp of this tree."""
-    text = stamp_text(top, params)
+    settings = command_settings()
+    text = stamp_text(top, params, settings)
     outputs = [os.path.join(work, name) for name in FLOW_FOLDERS
                if os.path.isdir(os.path.join(work, name))]
     if outputs:
-        causes = differences(work, top, params)
+        causes = differences(work, top, params, settings)
         if causes:
             print(f"pnr_stamp: {work} holds a layout of other inputs, starting over")
             for cause in causes:
@@ -240,7 +265,8 @@ def prepare(work, top, params):
     with open(path + ".new", "w") as handle:
         handle.write(text)
     os.replace(path + ".new", path)
-    print(f"pnr_stamp: wrote {path} with {len(text.splitlines()) - 2} input files")
+    print(f"pnr_stamp: wrote {path} with {len(text.splitlines()) - 2 - len(settings)} input files"
+          + (f" and the settings {' '.join(settings)}" if settings else ""))
 
 
 def main():
