@@ -410,15 +410,20 @@ the steps that have finished. ``make pnr-table`` prints the table alone.
 The flow redoes a step only when a file that it tracks is newer than the step's result. It tracks the RTL, the SDC and
 some of the floorplan and routing scripts, but not the settings in ``syn/config.mk``, and it misses a change that
 leaves a file older than the result, such as a file restored with its old time. Before the flow starts, ``make pnr``
-therefore writes a stamp of the layout's inputs to ``layout.stamp`` in the work folder. It holds the ``DESIGN_PARAMS``
-and the SHA-256 hash of every file of this tree that the layout reads, which are ``syn/config.mk``, the RTL file list
-and its files, the SDC and hook scripts that ``syn/config.mk`` names, and the top's own files in ``syn/units/`` with the
-scripts that they source. A setting on the make command line, such as ``PLACE_DENSITY=0.5``, takes precedence over
-``syn/config.mk`` in the flow, so the stamp also holds every such setting apart from ``DESIGN``, ``DESIGN_PARAMS``,
-``BUILD``, ``OUT``, ``NUM_CORES``, ``FLOW_HOME`` and the ``PNR_`` variables, and the results table fails a layout
-that has one. When the work folder holds a layout whose stamp is missing or differs, ``make pnr`` removes
-the flow's results and starts that layout over, and it names the files that changed. Note that a change to any RTL
-file or to ``syn/config.mk`` starts every layout over, because the flow reads the whole file list for each top.
+therefore writes a stamp of the layout's inputs to ``layout.stamp`` in the work folder. It holds the ``DESIGN_PARAMS``,
+every setting that ``syn/config.mk`` exports to the flow for this top with the value that make gives it, and the
+SHA-256 hash of every file of this tree that the layout depends on. Those files are the RTL files of the top's
+hierarchy (every RTL file holds the module, package or interface of its name, so the hierarchy follows from the names
+that each file uses), the SDC and hook scripts that the settings name, and the top's own files in ``syn/units/`` with
+the scripts that they source. A setting of another unit, a comment in ``syn/config.mk`` or an RTL file outside the
+hierarchy therefore leaves the stamp as it is, while a change to ``rsc_pkg`` changes the stamp of every layout. A
+setting on the make command line, such as ``PLACE_DENSITY=0.5``, takes precedence over ``syn/config.mk`` in the flow,
+so the stamp also holds every such setting apart from ``DESIGN``, ``DESIGN_PARAMS``, ``BUILD``, ``OUT``,
+``NUM_CORES``, ``FLOW_HOME`` and the ``PNR_`` variables, and the results table fails a layout that has one. When the
+work folder holds a layout whose stamp is missing or differs, ``make pnr`` removes the flow's results and starts that
+layout over, and it names the files and settings that changed. Note that the flow itself synthesizes a layout again
+after a change to any file of the RTL list, because it reads the whole list for each top, and the result is then the
+same netlist.
 ``scripts/pnr_stamp.py`` computes the stamp for ``make pnr`` and for the results table alike, and
 ``python3 scripts/pnr_stamp.py check --work build/pnr/rsc_htu-STEPS2 rsc_htu STEPS 2`` compares one work folder with
 the tree.

@@ -116,22 +116,35 @@ def main():
 
         # Changed inputs
         tree.edit("rtl/rsc_htu.sv", "endmodule", "endmodule\n// edited")
-        case("changed RTL file fails every layout", *tree.table(list_lines), False,
-             "rsc_ingress_pnr: changed since the layout: rtl/rsc_htu.sv",
-             "rsc_htu (STEPS 2): changed since the layout: rtl/rsc_htu.sv", "0 of 2 layouts pass")
+        case("changed RTL file fails the layouts that hold it", *tree.table(list_lines), False,
+             "rsc_htu (STEPS 2): changed since the layout: rtl/rsc_htu.sv", "1 of 2 layouts pass")
         tree.edit("rtl/rsc_htu.sv", "endmodule\n// edited", "endmodule")
         case("restored RTL file passes", *tree.table(list_lines), True, "PASS: 2 of 2 layouts pass")
+        tree.edit("rtl/rsc_pkg.sv", "endpackage", "endpackage\n// edited")
+        case("changed package fails every layout", *tree.table(list_lines), False,
+             "rsc_ingress_pnr: changed since the layout: rtl/rsc_pkg.sv",
+             "rsc_htu (STEPS 2): changed since the layout: rtl/rsc_pkg.sv", "0 of 2 layouts pass")
+        tree.edit("rtl/rsc_pkg.sv", "endpackage\n// edited", "endpackage")
         tree.edit("syn/units/rsc_ingress_pnr.sv", "endmodule", "endmodule\n// edited")
         case("changed layout top fails its own layout only", *tree.table(list_lines), False,
              "rsc_ingress_pnr: changed since the layout: syn/units/rsc_ingress_pnr.sv", "1 of 2 layouts pass")
         tree.edit("syn/units/rsc_ingress_pnr.sv", "endmodule\n// edited", "endmodule")
         tree.edit("syn/config.mk", "DIE_SIDE_rsc_ingress_pnr = 200", "DIE_SIDE_rsc_ingress_pnr = 240")
-        case("changed flow settings fail", *tree.table(list_lines), False,
-             "rsc_htu (STEPS 2): changed since the layout: syn/config.mk", "0 of 2 layouts pass")
+        case("changed flow setting fails its own layout only", *tree.table(list_lines), False,
+             "rsc_ingress_pnr: flow settings of syn/config.mk changed since the layout: CORE_AREA, DIE_AREA",
+             "1 of 2 layouts pass")
         tree.edit("syn/config.mk", "DIE_SIDE_rsc_ingress_pnr = 240", "DIE_SIDE_rsc_ingress_pnr = 200")
+        tree.edit("syn/config.mk", "DIE_SIDE_rsc_ingress_pnr = 200", "DIE_SIDE_rsc_ingress_pnr = 200\n# edited")
+        case("comment in the flow settings passes", *tree.table(list_lines), True, "PASS: 2 of 2 layouts pass")
+        tree.edit("syn/config.mk", "DIE_SIDE_rsc_ingress_pnr = 200\n# edited", "DIE_SIDE_rsc_ingress_pnr = 200")
+        tree.edit("syn/config.mk", "export CORNERS = slow fast", "export CORNERS = slow")
+        case("changed common flow setting fails every layout", *tree.table(list_lines), False,
+             "rsc_htu (STEPS 2): flow settings of syn/config.mk changed since the layout: CORNERS",
+             "0 of 2 layouts pass")
+        tree.edit("syn/config.mk", "export CORNERS = slow", "export CORNERS = slow fast")
         tree.edit("rtl/rsc_large.f", "rtl/rsc_htu.sv\n", "")
         case("file dropped from the RTL list fails", *tree.table(list_lines), False,
-             "no longer read: rtl/rsc_htu.sv")
+             "rsc_htu (STEPS 2): no module rsc_htu in syn/units or the RTL file list")
         tree.edit("rtl/rsc_large.f", "rtl/rsc_min_tree.sv\n", "rtl/rsc_htu.sv\nrtl/rsc_min_tree.sv\n")
 
         # Missing, unreadable and foreign stamps

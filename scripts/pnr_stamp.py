@@ -7,7 +7,9 @@ import hashlib
 import os
 import re
 import shutil
+import subprocess
 import sys
+import tempfile
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 CONFIG = "syn/config.mk"
@@ -140,13 +142,81 @@ def layout_steps(top, params):
     return values.get("STEPS", "")
 
 
-def layout_inputs(top):
-    """Files of this tree that the flow reads for the top."""
+def hierarchy_files(top):
+    """RTL files of the top's hierarchy, its packages and interfaces among them.
+
+    Every file of the RTL list holds the module, package or interface of its own name, so a file
+    belongs to the hierarchy when a file already in it names that identifier. The flow reads the
+    whole list, but only these files can change the layout's netlist.
+    """
+    listed = verilog_files()[1:]
+    by_name = {os.path.splitext(os.path.basename(name))[0]: name for name in listed}
+    unit = f"syn/units/{top}.sv"
+    if os.path.exists(os.path.join(ROOT, unit)):
+        start = unit
+    elif top in by_name:
+        start = by_name[top]
+    else:
+        raise StampError(f"no module {top} in syn/units or the RTL file list")
+
+    found = [start]
+    pending = [start]
+    while pending:
+        text = strip_comments(read_text(pending.pop()))
+        for name in sorted(set(re.findall(r"\b[A-Za-z_]\w*\b", text)) & by_name.keys()):
+            if by_name[name] not in found:
+                found.append(by_name[name])
+                pending.append(by_name[name])
+    return [name for name in found if name != unit]
+
+
+def flow_settings(top, params):
+    """Exported settings of syn/config.mk as the flow sees them for this layout.
+
+    Only these reach the flow, so a setting of another unit does not change the stamp. The
+    values are those of make itself, with the paths of this tree and of the work folder made
+    relative, so that stamps of two checkouts of one tree agree.
+    """
     config = read_text(CONFIG)
-    files = [CONFIG] + verilog_files()
-    # Leave out this script, whose STEPS check follows from the sources and DESIGN_PARAMS
-    files += [name for name in re.findall(r"\$\(REPO_ROOT\)/([\w./-]+)", config)
-              if name != "scripts/pnr_stamp.py"]
+    names = sorted(set(re.findall(r"^\s*export\s+([A-Za-z_]\w*)", config, flags=re.M))
+                   - {"VERILOG_FILES", "NUM_CORES", "DESIGN_NAME", "VERILOG_TOP_PARAMS"})
+    with tempfile.TemporaryDirectory() as work:
+        makefile = os.path.join(work, "dump.mk")
+        with open(makefile, "w") as handle:
+            handle.write(f"include {os.path.join(ROOT, CONFIG)}\n")
+            handle.write("dump:\n" + "".join(f"\t@printf '%s=%s\\n' {name} \"$${name}\"\n" for name in names))
+        environment = {key: value for key, value in os.environ.items()
+                       if key not in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS")}
+        result = subprocess.run(
+            ["make", "--no-print-directory", "-s", "-f", makefile, "dump", f"DESIGN_NAME={top}",
+             f"VERILOG_TOP_PARAMS={' '.join(params)}", f"WORK_HOME={work}/work"],
+            capture_output=True, text=True, env=environment, cwd=ROOT)
+        if result.returncode != 0:
+            raise StampError(f"cannot read the settings of {CONFIG} for {top}: "
+                             + (result.stderr.strip().splitlines() or ["make failed"])[-1])
+        # Take the macro liberty copies that syn/config.mk writes into the work folder
+        digest = hashlib.sha256()
+        for name in sorted(glob.glob(f"{work}/work/sram_lib/*")):
+            with open(name, "rb") as handle:
+                digest.update(os.path.basename(name).encode() + b"\0" + handle.read())
+        settings = []
+        for line in result.stdout.splitlines():
+            line = line.replace(ROOT + "/", "REPO/").replace(f"{work}/work", "WORK")
+            settings.append(" ".join(line.split()))
+    settings.append(f"SRAM_LIB_COPIES={digest.hexdigest()}")
+    if len(settings) != len(names) + 1:
+        raise StampError(f"read {len(settings)} settings of {CONFIG} for {top}, expected {len(names)}")
+    return settings
+
+
+def layout_inputs(top, settings):
+    """Files of this tree that the layout of the top depends on."""
+    files = hierarchy_files(top)
+    # Add the scripts and constraints that the settings name, and the top's own files
+    for setting in settings:
+        for word in setting.split("=", 1)[1].split():
+            if word.startswith("REPO/") and not word.startswith("REPO/rtl/"):
+                files.append(word[len("REPO/"):])
     files += glob.glob(f"syn/units/{glob.escape(top)}.sv", root_dir=ROOT)
     files += glob.glob(f"syn/units/{glob.escape(top)}_*", root_dir=ROOT)
 
@@ -182,23 +252,28 @@ def stamp_text(top, params, settings=()):
     layout_steps(top, params)
     lines = [f"top {top}", f"params {' '.join(params)}".rstrip()]
     lines += [f"setting {setting}" for setting in settings]
-    for path in layout_inputs(top):
+    config = flow_settings(top, params)
+    lines += [f"config {setting}" for setting in config]
+    for path in layout_inputs(top, config):
         with open(os.path.join(ROOT, path), "rb") as handle:
             lines.append(f"{hashlib.sha256(handle.read()).hexdigest()}  {path}")
     return "\n".join(lines) + "\n"
 
 
 def parse_stamp(text, path):
-    fields = {"top": None, "params": None, "settings": []}
+    fields = {"top": None, "params": None, "settings": [], "config": {}}
     files = {}
     for number, line in enumerate(text.splitlines(), 1):
         key = re.fullmatch(r"(top|params)(?: (.*))?", line)
         setting = re.fullmatch(r"setting (.+)", line)
+        config = re.fullmatch(r"config (\w+)=(.*)", line)
         digest = re.fullmatch(r"([0-9a-f]{64})  (\S+)", line)
         if key:
             fields[key.group(1)] = key.group(2) or ""
         elif setting:
             fields["settings"].append(setting.group(1))
+        elif config:
+            fields["config"][config.group(1)] = config.group(2)
         elif digest:
             files[digest.group(2)] = digest.group(1)
         else:
@@ -234,6 +309,11 @@ def differences(work, top, params, settings=()):
     if old_fields["settings"] != new_fields["settings"]:
         found.append(f"laid out with the make command-line settings {quoted(old_fields['settings'])}, "
                      f"now {quoted(new_fields['settings'])}")
+    changed = sorted(name for name in set(old_fields["config"]) | set(new_fields["config"])
+                     if old_fields["config"].get(name) != new_fields["config"].get(name))
+    if changed:
+        shown = ", ".join(changed[:4]) + (f" and {len(changed) - 4} more" if len(changed) > 4 else "")
+        found.append(f"flow settings of {CONFIG} changed since the layout: {shown}")
     for label, names in (
             ("changed since the layout", [n for n in new_files if old_files.get(n, new_files[n]) != new_files[n]]),
             ("not read by the layout", [n for n in new_files if n not in old_files]),

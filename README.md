@@ -57,7 +57,7 @@ You need GNU make, gcc, Verilator 5.052, slang, Yosys with the slang frontend, S
 | `make mutants` | every enabled mutant against its test |
 | `bash .ci/run` | what CI runs: `make ci`, which runs lint, test on both builds with coverage, elab, formal and mutants side by side, then coverage |
 
-The whole design is far past 40,000 cells, so `make pnr` lays out each build unit by unit, with the one config `syn/config.mk` and the one SDC `syn/rsc.sdc`. The SOVA and max-log-MAP engines are laid out by their sub-units and the large build's decision memory on its own. The inner schedule, correction pass, outer reader and lane gearboxes of the decoder are laid out from their own modules, and the own logic of the decoder and of each engine is in no layout. The reliability update, the iteration controller and the register file have layout tops of reduced size (Implementation, sections Layout and Layout tops of reduced size). A top with a `STEPS` parameter must get `STEPS` in `DESIGN_PARAMS`, because the value picks its settings. Before the flow starts, `make pnr` writes a stamp with the hash of every input of the layout into its work folder, and it starts a layout over when the folder holds one of other inputs, because the flow does not redo its steps when `syn/config.mk` changes. The results table fails a layout whose stamp is missing or differs from the tree, so a layout of an earlier tree never passes.
+The whole design is far past 40,000 cells, so `make pnr` lays out each build unit by unit, with the one config `syn/config.mk` and the one SDC `syn/rsc.sdc`. The SOVA and max-log-MAP engines are laid out by their sub-units and the large build's decision memory on its own. The inner schedule, correction pass, outer reader and lane gearboxes of the decoder are laid out from their own modules, and the own logic of the decoder and of each engine is in no layout. The reliability update, the iteration controller and the register file have layout tops of reduced size (Implementation, sections Layout and Layout tops of reduced size). A top with a `STEPS` parameter must get `STEPS` in `DESIGN_PARAMS`, because the value picks its settings. Before the flow starts, `make pnr` writes a stamp of the layout's inputs (the flow settings for its top and the hash of every file it depends on) into its work folder, and it starts a layout over when the folder holds one of other inputs, because the flow does not redo its steps when `syn/config.mk` changes. The results table fails a layout whose stamp is missing or differs from the tree, so a layout of an earlier tree never passes.
 
 ## Results
 
