@@ -358,7 +358,7 @@ module rsc_map_engine
     forward_pass.init   <= forward_step[0].first;
     forward_pass.start  <= forward_step[0].known_start ? MAP_START_STATE0 : MAP_START_EQUAL;
     backward_pass.init  <= backward_end || offset == '0;
-    backward_pass.start <= end_start(backward_end, backward_last, MAP_START_HANDOVER);
+    backward_pass.start <= end_start(backward_end, backward_last, MAP_START_ACQUIRED);
     for (int index = 0; index < STEPS; index++) begin
       acquire_pass.llr_a[STEPS-1-index] <= acquire_step[index].llr_a;
       acquire_pass.llr_b[STEPS-1-index] <= acquire_step[index].llr_b;
@@ -391,40 +391,91 @@ module rsc_map_engine
     line_reverse <= {line_reverse[OUTPUT_STAGE-1:1], period[0]};
   end
 
-  // Run the three recursions
-  logic [STEPS-1:0] unused_acquire_acs;
-  logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] unused_acquire_cost;
-  pm_t [STEPS-1:0][M_MAX-1:0] unused_acquire_read;
-  logic [STEPS-1:0][MAP_REACH_W-1:0] unused_acquire_read_reach;
-  pm_t [M_MAX-1:0] acquire_metric;
-  logic [MAP_REACH_W-1:0] acquire_reach;
+  // Run two backward recursions that swap roles every period. The one that acquires in a period
+  // runs the backward pass in the next from its own stored metrics, so no metrics pass from one
+  // recursion into the other's first step. u_backward_even runs the backward pass in even periods
+  // and u_backward_odd in odd ones.
+  logic pass_parity;
+  logic result_parity;
+  pass_step_t even_pass;
+  pass_step_t odd_pass;
+
+  always_ff @(posedge clk) begin
+    pass_parity   <= period[0];
+    result_parity <= pass_parity;
+  end
+
+  // Hand each pass to the recursion in its role
+  assign even_pass = pass_parity ? acquire_pass : backward_pass;
+  assign odd_pass  = pass_parity ? backward_pass : acquire_pass;
+
+  logic [1:0][STEPS-1:0] pair_acs;
+  logic [1:0][STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] pair_cost;
+  pm_t [1:0][STEPS-1:0][M_MAX-1:0] pair_read;
+  logic [1:0][STEPS-1:0][MAP_REACH_W-1:0] pair_read_reach;
+  pm_t [1:0][M_MAX-1:0] unused_pair_metric;
+  logic [1:0][MAP_REACH_W-1:0] unused_pair_reach;
 
   rsc_map_recursion #(
       .BACKWARD(1'b1),
       .STEPS   (STEPS)
-  ) u_acquire (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .drop           (drop),
-      .config_mode    (siso.mode),
-      .config_nu      (siso.trellis.nu),
-      .config_lab_m   (siso.trellis.lab_m),
-      .config_lab_c   (siso.trellis.lab_c),
-      .step_valid     (acquire_pass.valid),
-      .step_init      (acquire_pass.init),
-      .step_start     (acquire_pass.start),
-      .step_llr_a     (acquire_pass.llr_a),
-      .step_llr_b     (acquire_pass.llr_b),
-      .handover_metric('0),
-      .handover_reach ('0),
-      .acs_valid      (unused_acquire_acs),
-      .branch_cost    (unused_acquire_cost),
-      .read_metric    (unused_acquire_read),
-      .read_reach     (unused_acquire_read_reach),
-      .metric         (acquire_metric),
-      .reach          (acquire_reach)
+  ) u_backward_even (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .drop        (drop),
+      .config_mode (siso.mode),
+      .config_nu   (siso.trellis.nu),
+      .config_lab_m(siso.trellis.lab_m),
+      .config_lab_c(siso.trellis.lab_c),
+      .step_valid  (even_pass.valid),
+      .step_init   (even_pass.init),
+      .step_start  (even_pass.start),
+      .step_llr_a  (even_pass.llr_a),
+      .step_llr_b  (even_pass.llr_b),
+      .acs_valid   (pair_acs[0]),
+      .branch_cost (pair_cost[0]),
+      .read_metric (pair_read[0]),
+      .read_reach  (pair_read_reach[0]),
+      .metric      (unused_pair_metric[0]),
+      .reach       (unused_pair_reach[0])
   );
 
+  rsc_map_recursion #(
+      .BACKWARD(1'b1),
+      .STEPS   (STEPS)
+  ) u_backward_odd (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .drop        (drop),
+      .config_mode (siso.mode),
+      .config_nu   (siso.trellis.nu),
+      .config_lab_m(siso.trellis.lab_m),
+      .config_lab_c(siso.trellis.lab_c),
+      .step_valid  (odd_pass.valid),
+      .step_init   (odd_pass.init),
+      .step_start  (odd_pass.start),
+      .step_llr_a  (odd_pass.llr_a),
+      .step_llr_b  (odd_pass.llr_b),
+      .acs_valid   (pair_acs[1]),
+      .branch_cost (pair_cost[1]),
+      .read_metric (pair_read[1]),
+      .read_reach  (pair_read_reach[1]),
+      .metric      (unused_pair_metric[1]),
+      .reach       (unused_pair_reach[1])
+  );
+
+  // Take the backward results from the recursion in the backward role
+  logic [STEPS-1:0] backward_acs;
+  logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] backward_cost;
+  pm_t [STEPS-1:0][M_MAX-1:0] beta;
+  logic [STEPS-1:0][MAP_REACH_W-1:0] beta_reach;
+
+  assign backward_acs  = pair_acs[result_parity];
+  assign backward_cost = pair_cost[result_parity];
+  assign beta          = pair_read[result_parity];
+  assign beta_reach    = pair_read_reach[result_parity];
+
+  // Run the forward recursion
   logic [STEPS-1:0] forward_acs;
   logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] unused_forward_cost;
   pm_t [STEPS-1:0][M_MAX-1:0] alpha_metric;
@@ -436,59 +487,24 @@ module rsc_map_engine
       .BACKWARD(1'b0),
       .STEPS   (STEPS)
   ) u_forward (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .drop           (drop),
-      .config_mode    (siso.mode),
-      .config_nu      (siso.trellis.nu),
-      .config_lab_m   (siso.trellis.lab_m),
-      .config_lab_c   (siso.trellis.lab_c),
-      .step_valid     (forward_pass.valid),
-      .step_init      (forward_pass.init),
-      .step_start     (forward_pass.start),
-      .step_llr_a     (forward_pass.llr_a),
-      .step_llr_b     (forward_pass.llr_b),
-      .handover_metric('0),
-      .handover_reach ('0),
-      .acs_valid      (forward_acs),
-      .branch_cost    (unused_forward_cost),
-      .read_metric    (alpha_metric),
-      .read_reach     (alpha_reach),
-      .metric         (unused_forward_metric),
-      .reach          (unused_forward_reach)
-  );
-
-  logic [STEPS-1:0] backward_acs;
-  logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] backward_cost;
-  pm_t [STEPS-1:0][M_MAX-1:0] beta;
-  logic [STEPS-1:0][MAP_REACH_W-1:0] beta_reach;
-  pm_t [M_MAX-1:0] unused_backward_metric;
-  logic [MAP_REACH_W-1:0] unused_backward_reach;
-
-  rsc_map_recursion #(
-      .BACKWARD(1'b1),
-      .STEPS   (STEPS)
-  ) u_backward (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .drop           (drop),
-      .config_mode    (siso.mode),
-      .config_nu      (siso.trellis.nu),
-      .config_lab_m   (siso.trellis.lab_m),
-      .config_lab_c   (siso.trellis.lab_c),
-      .step_valid     (backward_pass.valid),
-      .step_init      (backward_pass.init),
-      .step_start     (backward_pass.start),
-      .step_llr_a     (backward_pass.llr_a),
-      .step_llr_b     (backward_pass.llr_b),
-      .handover_metric(acquire_metric),
-      .handover_reach (acquire_reach),
-      .acs_valid      (backward_acs),
-      .branch_cost    (backward_cost),
-      .read_metric    (beta),
-      .read_reach     (beta_reach),
-      .metric         (unused_backward_metric),
-      .reach          (unused_backward_reach)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .drop        (drop),
+      .config_mode (siso.mode),
+      .config_nu   (siso.trellis.nu),
+      .config_lab_m(siso.trellis.lab_m),
+      .config_lab_c(siso.trellis.lab_c),
+      .step_valid  (forward_pass.valid),
+      .step_init   (forward_pass.init),
+      .step_start  (forward_pass.start),
+      .step_llr_a  (forward_pass.llr_a),
+      .step_llr_b  (forward_pass.llr_b),
+      .acs_valid   (forward_acs),
+      .branch_cost (unused_forward_cost),
+      .read_metric (alpha_metric),
+      .read_reach  (alpha_reach),
+      .metric      (unused_forward_metric),
+      .reach       (unused_forward_reach)
   );
 
   // Keep the forward metrics of a window for the backward pass one window later, and form the

@@ -23,9 +23,6 @@ module rsc_map_recursion
     input llr_t [STEPS-1:0] step_llr_a,
     input llr_t [STEPS-1:0] step_llr_b,
 
-    input pm_t [M_MAX-1:0] handover_metric,
-    input logic [MAP_REACH_W-1:0] handover_reach,
-
     output logic [STEPS-1:0] acs_valid,
     output logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] branch_cost,
     output pm_t [STEPS-1:0][M_MAX-1:0] read_metric,
@@ -144,20 +141,22 @@ module rsc_map_recursion
       .index  (unused_index)
   );
 
-  // Set the start metrics. Every start set has a minimum of 0, so the subtraction of a start step is 0.
+  // Set the start metrics, or keep the stored ones for a start from the acquired metrics. A start
+  // step subtracts no minimum. The equal and state 0 sets have a minimum of 0, and the acquired
+  // metrics keep their own, which offsets every metric of that step alike.
   pm_t [M_MAX-1:0] start_metric;
   logic [MAP_REACH_W-1:0] start_reach;
 
   always_comb begin
     for (int q = 0; q < M_MAX; q++) begin
       unique case (cost_start)
-        MAP_START_HANDOVER: start_metric[q] = handover_metric[q];
+        MAP_START_ACQUIRED: start_metric[q] = metric[q];
         MAP_START_STATE0:   start_metric[q] = (q == 0) ? '0 : pm_t'(PM_MAX);
         default:            start_metric[q] = '0;
       endcase
     end
     unique case (cost_start)
-      MAP_START_HANDOVER: start_reach = handover_reach;
+      MAP_START_ACQUIRED: start_reach = reach;
       MAP_START_STATE0:   start_reach = '0;
       default:            start_reach = REACH_ALL;
     endcase

@@ -79,7 +79,7 @@ set loop_units {
   htu {/u_htu/}
   rtu {/u_rtu/}
   output_calc {/u_output_calc/}
-  map_recursion {/u_(acquire|forward|backward)/}
+  map_recursion {/u_(forward|backward_even|backward_odd)/}
 }
 set unit_data [dict create]
 foreach pin $flop_data {

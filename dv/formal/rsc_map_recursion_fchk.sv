@@ -13,10 +13,8 @@ module rsc_map_recursion_fchk
     input logic [STEPS-1:0] acs_valid,
     input logic cost_init,
     input map_start_e cost_start,
-    input logic [MAP_REACH_W-1:0] handover_reach,
     input logic [M_MAX-1:0][1:0][1:0] branch_label,
     input logic [STEPS-1:0][MAP_LABELS-1:0][LLR_W-1:0] branch_cost,
-    input pm_t [M_MAX-1:0] first_metric,
     input pm_t [STEPS-1:0][M_MAX-1:0] survivor,
     input pm_t [STEPS-1:0][M_MAX-1:0] next_metric,
     input pm_t [M_MAX-1:0] metric,
@@ -31,7 +29,7 @@ module rsc_map_recursion_fchk
   typedef logic [PM_W:0] sum_t;
 
   // Count the steps since a start from state 0. Equal start metrics are settled at once, and a
-  // handover continues the count of the recursion that acquired the metrics.
+  // start from the acquired metrics continues the count of the acquisition.
   logic [MAP_REACH_W-1:0] steps;
   logic [STEPS:0][MAP_REACH_W-1:0] steps_before;
   logic [MAP_REACH_W-1:0] settle;
@@ -44,7 +42,7 @@ module rsc_map_recursion_fchk
     if (cost_init) begin
       unique case (cost_start)
         MAP_START_STATE0:   steps_before[0] = '0;
-        MAP_START_HANDOVER: steps_before[0] = handover_reach;
+        MAP_START_ACQUIRED: steps_before[0] = steps;
         default:            steps_before[0] = REACH_ALL;
       endcase
     end
@@ -94,7 +92,17 @@ module rsc_map_recursion_fchk
   always_comb begin
     pm_t minimum;
 
-    single_metric[0] = first_metric;
+    // Start from the start set of an initial step or from the stored metrics
+    single_metric[0] = metric;
+    if (cost_init) begin
+      for (int q = 0; q < M_MAX; q++) begin
+        unique case (cost_start)
+          MAP_START_STATE0:   single_metric[0][q] = (q == 0) ? '0 : pm_t'(PM_MAX);
+          MAP_START_ACQUIRED: single_metric[0][q] = metric[q];
+          default:            single_metric[0][q] = '0;
+        endcase
+      end
+    end
     minimum = '0;
     if (!cost_init) begin
       minimum = pm_t'(PM_MAX);
@@ -238,20 +246,18 @@ bind rsc_map_recursion rsc_map_recursion_fchk #(
     .BACKWARD(BACKWARD),
     .STEPS   (STEPS)
 ) u_map_recursion_fchk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .nu            (nu),
-    .active        (active),
-    .acs_valid     (acs_valid),
-    .cost_init     (cost_init),
-    .cost_start    (cost_start),
-    .handover_reach(handover_reach),
-    .branch_label  (branch_label),
-    .branch_cost   (branch_cost),
-    .first_metric  (first_metric),
-    .survivor      (survivor),
-    .next_metric   (next_metric),
-    .metric        (metric),
-    .reach         (reach),
-    .mu            (mu)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .nu          (nu),
+    .active      (active),
+    .acs_valid   (acs_valid),
+    .cost_init   (cost_init),
+    .cost_start  (cost_start),
+    .branch_label(branch_label),
+    .branch_cost (branch_cost),
+    .survivor    (survivor),
+    .next_metric (next_metric),
+    .metric      (metric),
+    .reach       (reach),
+    .mu          (mu)
 );

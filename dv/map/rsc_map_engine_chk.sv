@@ -36,6 +36,9 @@ module rsc_map_engine_chk
     input logic [MAP_BANKS-1:0][MAP_BANK_W-1:0] bank_role,
     input logic [STEPS-1:0] forward_acs,
     input logic [STEPS-1:0] backward_acs,
+    input logic [1:0][STEPS-1:0] pair_acs,
+    input logic [1:0] pair_init,
+    input logic [1:0][1:0] pair_start,
     input logic [STEPS-1:0] result_valid,
     input map_alpha_t [STEPS-1:0] alpha_read,
     input logic [STEPS-1:0][MAP_REACH_W-1:0] beta_reach,
@@ -459,6 +462,79 @@ module rsc_map_engine_chk
       );
   end
 
+
+  // Check that the recursion in the backward role of the period takes the backward pass and the
+  // other one the acquisition, and that a start from the acquired metrics follows an acquisition
+  // of the same recursion that ended at the first step of the next window
+  count_t acquire_group;
+  count_t [2:1] acquire_line;
+  logic [2:1] parity_line;
+  logic [STEPS-1:0] acquire_cost_valid;
+  logic [STEPS-1:0] backward_cost_valid;
+  logic [1:0] pair_acquired;
+  count_t [1:0] pair_group;
+
+  assign acquire_group = count_t'({period - (MAP_COUNT_W - MAP_OFFSET_W)'(1), ~offset});
+
+  always_ff @(posedge clk) begin
+    acquire_line <= {acquire_line[1], acquire_group};
+    parity_line  <= {parity_line[1], period[0]};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop) begin
+      acquire_cost_valid  <= '0;
+      backward_cost_valid <= '0;
+    end else begin
+      acquire_cost_valid  <= acquire_step;
+      backward_cost_valid <= backward_step;
+    end
+  end
+
+  for (genvar side = 0; side < 2; side++) begin : g_pair
+    logic backward_role;
+    logic acquired_start;
+
+    assign backward_role = parity_line[2] == side;
+    assign acquired_start = |pair_acs[side] && pair_init[side] &&
+        pair_start[side] == MAP_START_ACQUIRED;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || drop) begin
+        pair_acquired[side] <= 1'b0;
+      end else if (|pair_acs[side]) begin
+        pair_acquired[side] <= !backward_role;
+        if (!backward_role) begin
+          pair_group[side] <= acquire_line[2];
+        end
+      end
+    end
+
+    a_pair_role :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pair_acs[side] == (backward_role ? backward_cost_valid : acquire_cost_valid))
+    else
+      $error(
+          "recursion %0d steps %b in the %s role",
+          side,
+          pair_acs[side],
+          backward_role ? "backward" : "acquisition"
+      );
+
+    a_acquired_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      acquired_start |->
+        backward_role && pair_acquired[side] && pair_group[side] == backward_line[2] + count_t'(1))
+    else
+      $error(
+          "recursion %0d starts group %0d, last acquired group %0d, last step an acquisition %0d",
+          side,
+          backward_line[2],
+          pair_group[side],
+          pair_acquired[side]
+      );
+  end
+
 endmodule
 
 bind rsc_map_engine rsc_map_engine_chk #(
@@ -495,6 +571,9 @@ bind rsc_map_engine rsc_map_engine_chk #(
     .bank_role     (bank_role),
     .forward_acs   (forward_acs),
     .backward_acs  (backward_acs),
+    .pair_acs      (pair_acs),
+    .pair_init     ({u_backward_odd.cost_init, u_backward_even.cost_init}),
+    .pair_start    ({u_backward_odd.cost_start, u_backward_even.cost_start}),
     .result_valid  (result_valid),
     .alpha_read    (alpha_read),
     .beta_reach    (beta_reach),

@@ -24,10 +24,6 @@ module rsc_map_recursion_pnr
     input llr_t [STEPS-1:0] step_llr_a,
     input llr_t [STEPS-1:0] step_llr_b,
 
-    // Acquired metrics
-    input pm_t  [      M_MAX-1:0] handover_metric,
-    input logic [MAP_REACH_W-1:0] handover_reach,
-
     // Metrics and costs
     output logic [      STEPS-1:0]                             acs_valid,
     output logic [      STEPS-1:0][ MAP_LABELS-1:0][LLR_W-1:0] branch_cost,
@@ -41,26 +37,24 @@ module rsc_map_recursion_pnr
       .BACKWARD(BACKWARD),
       .STEPS   (STEPS)
   ) u_recursion (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .drop           (drop),
-      .config_mode    (config_mode),
-      .config_nu      (config_nu),
-      .config_lab_m   (config_lab_m),
-      .config_lab_c   (config_lab_c),
-      .step_valid     (step_valid),
-      .step_init      (step_init),
-      .step_start     (step_start),
-      .step_llr_a     (step_llr_a),
-      .step_llr_b     (step_llr_b),
-      .handover_metric(handover_metric),
-      .handover_reach (handover_reach),
-      .acs_valid      (acs_valid),
-      .branch_cost    (branch_cost),
-      .read_metric    (read_metric),
-      .read_reach     (read_reach),
-      .metric         (metric),
-      .reach          (reach)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .drop        (drop),
+      .config_mode (config_mode),
+      .config_nu   (config_nu),
+      .config_lab_m(config_lab_m),
+      .config_lab_c(config_lab_c),
+      .step_valid  (step_valid),
+      .step_init   (step_init),
+      .step_start  (step_start),
+      .step_llr_a  (step_llr_a),
+      .step_llr_b  (step_llr_b),
+      .acs_valid   (acs_valid),
+      .branch_cost (branch_cost),
+      .read_metric (read_metric),
+      .read_reach  (read_reach),
+      .metric      (metric),
+      .reach       (reach)
   );
 
 endmodule
