@@ -1,7 +1,7 @@
 [tasks]
 backward_equal
 backward_state0
-backward_handover
+backward_acquired
 forward
 
 [options]
@@ -11,10 +11,10 @@ mode prove
 abc pdr
 
 [script]
-backward_equal: read_slang -DFORMAL rsc_pkg.sv rsc_min_tree.sv rsc_acs.sv rsc_acs_radix4.sv rsc_map_recursion.sv rsc_map_recursion_fchk.sv rsc_map_recursion_fh.sv --top rsc_map_recursion_fh -G BACKWARD=1 -G EQUAL=1 -G STATE0=0 -G HANDOVER=0
-backward_state0: read_slang -DFORMAL rsc_pkg.sv rsc_min_tree.sv rsc_acs.sv rsc_acs_radix4.sv rsc_map_recursion.sv rsc_map_recursion_fchk.sv rsc_map_recursion_fh.sv --top rsc_map_recursion_fh -G BACKWARD=1 -G EQUAL=0 -G STATE0=1 -G HANDOVER=0
-backward_handover: read_slang -DFORMAL rsc_pkg.sv rsc_min_tree.sv rsc_acs.sv rsc_acs_radix4.sv rsc_map_recursion.sv rsc_map_recursion_fchk.sv rsc_map_recursion_fh.sv --top rsc_map_recursion_fh -G BACKWARD=1 -G EQUAL=1 -G STATE0=1 -G HANDOVER=1
-forward: read_slang -DFORMAL rsc_pkg.sv rsc_min_tree.sv rsc_acs.sv rsc_acs_radix4.sv rsc_map_recursion.sv rsc_map_recursion_fchk.sv rsc_map_recursion_fh.sv --top rsc_map_recursion_fh -G BACKWARD=0 -G EQUAL=1 -G STATE0=1 -G HANDOVER=0
+backward_equal: read_slang -DFORMAL rsc_pkg.sv rsc_min_tree.sv rsc_acs.sv rsc_acs_radix4.sv rsc_map_recursion.sv rsc_map_recursion_fchk.sv rsc_map_recursion_fh.sv --top rsc_map_recursion_fh -G BACKWARD=1 -G EQUAL=1 -G STATE0=0 -G ACQUIRED=0
+backward_state0: read_slang -DFORMAL rsc_pkg.sv rsc_min_tree.sv rsc_acs.sv rsc_acs_radix4.sv rsc_map_recursion.sv rsc_map_recursion_fchk.sv rsc_map_recursion_fh.sv --top rsc_map_recursion_fh -G BACKWARD=1 -G EQUAL=0 -G STATE0=1 -G ACQUIRED=0
+backward_acquired: read_slang -DFORMAL rsc_pkg.sv rsc_min_tree.sv rsc_acs.sv rsc_acs_radix4.sv rsc_map_recursion.sv rsc_map_recursion_fchk.sv rsc_map_recursion_fh.sv --top rsc_map_recursion_fh -G BACKWARD=1 -G EQUAL=1 -G STATE0=1 -G ACQUIRED=1
+forward: read_slang -DFORMAL rsc_pkg.sv rsc_min_tree.sv rsc_acs.sv rsc_acs_radix4.sv rsc_map_recursion.sv rsc_map_recursion_fchk.sv rsc_map_recursion_fh.sv --top rsc_map_recursion_fh -G BACKWARD=0 -G EQUAL=1 -G STATE0=1 -G ACQUIRED=0
 prep -top rsc_map_recursion_fh
 
 [files]
