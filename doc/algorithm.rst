@@ -377,10 +377,13 @@ drain clocks, one per clock, and ignores the schedule's ``flush`` clocks, which 
 Counting advances from the first step of the stream as ``c = 0, 1, ..``, window ``w`` is written to one of four window
 banks in advances ``wL`` to ``wL + L - 1``, and in the period of advances ``PL`` to ``PL + L - 1`` the engine
 writes window ``P``, runs the acquisition over window ``P - 1``, the forward recursion over window ``P - 2`` and the
-backward recursion over window ``P - 3``, and delivers window ``P - 4`` in step order. Backward passes over the short last
-window wait out the empty part of their period first. The result of step ``s`` therefore leaves ``4L`` advances after
-the step, plus the engine's fixed pipeline, so the engine runs ``4L = 128`` drain clocks plus its pipeline after the
-stream's last step. It reports itself busy until it has delivered step ``n - 1``. The fixed pipeline of
+backward recursion over window ``P - 3``, and delivers window ``P - 4`` in step order. Two recursions take turns with
+the acquisition and the backward recursion. The one that acquires window ``P - 1`` in period ``P`` runs the backward
+recursion over window ``P - 2`` in period ``P + 1`` and starts it from its own metrics, while the other one acquires
+window ``P``. Backward passes over the short last window wait out the empty part of their period first. The result of
+step ``s`` therefore leaves ``4L`` advances after the step, plus the engine's fixed pipeline, so the engine runs
+``4L = 128`` drain clocks plus its pipeline after the stream's last step. It reports itself busy until it has
+delivered step ``n - 1``. The fixed pipeline of
 ``rsc_map_engine`` is 9 clocks, so a step's result leaves ``4L`` advances plus 9 clocks after the step, and step
 ``n - 1`` leaves 137 clocks after the step marked ``end`` (128 drain clocks and the pipeline), with ``busy`` high from
 the clock after the first step to the clock of that last result.

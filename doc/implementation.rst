@@ -77,8 +77,9 @@ units the build must hold (``rsc_acs_radix4`` and the dual-port macro at ``STEPS
 
 The engine loops have path groups of their own, each with the paths from any flop into the flops of one unit:
 ``metric_acs`` (the SOVA metric manager with its add-compare-select), ``htu`` and ``rtu`` (the register exchange),
-``output_calc`` and ``map_recursion`` (the acquisition, forward and backward recursions of the max-log-MAP engine). The
-report gives the worst path of each with its logic levels, and it fails the whole design when a group has no paths.
+``output_calc`` and ``map_recursion`` (the forward recursion and the two backward recursions of the max-log-MAP
+engine). The report gives the worst path of each with its logic levels, and it fails the whole design when a group
+has no paths.
 
 Every script reads the single-port macro views from the platform and the dual-port macro views
 (``RM_IHPSG13_2P_1024x16_c2_bm_bist``) from the PDK, as ``syn/config.mk`` does, through ``syn/macro_views.tcl``. The
@@ -217,7 +218,7 @@ rows of these buffers give one of the two.
      - 1.37
      - 186,222
      - 2.80
-   * - recursion, backward form (acquisition and backward pass), each
+   * - recursion, backward form (acquisition and backward pass in turn), each
      - 8,084
      - 0.09
      - 40,873
@@ -631,7 +632,7 @@ module's ports out and sets the engine's parameters. The cell counts below are f
      - Measured on
    * - ``rsc_map_recursion_pnr``
      - ``rsc_map_recursion``, ``BACKWARD`` = 1
-     - 2 (acquisition, backward)
+     - 2 (acquisition and backward pass in turn)
      - 6,885
      - 6d30a50
    * - ``rsc_map_llr_pnr``
@@ -708,8 +709,8 @@ measured on commit 928ee7d unless the table gives another.
      - passes, see Layout results
    * - ``rsc_map_recursion_pnr``
      - 7,395
-     - 33,686 (this tree)
-     - misses setup, see below
+     - 33,686 (commit 4550e98)
+     - not laid out since its metric inputs were removed, see below
    * - ``rsc_output_calc``
      - 1,935
      - 5,040
@@ -755,14 +756,16 @@ after global routing to -0.563 ns after detailed routing. Its timing repair now 
 The max-log-MAP recursion at ``STEPS`` = 2 had a path without a register from the ``nu`` port through the selects of
 the radix-4 step to the ``read_metric`` port, which missed setup by 2.941 ns at the slow corner in the floorplan step
 on commit 928ee7d. The recursion now registers its configuration at its own boundary, as the engine did before it,
-and no path from ``nu`` reaches a port. The remaining failing paths start at the ``handover_metric`` ports and run
-through the first step, the radix-4 step and the minimum after the first step into the recursion's ``metric``
-register. Before buffering they miss the 4.0 ns input budget by 0.761 ns on 80 endpoints. In the engine they run from
-the acquisition's ``metric`` register to the backward recursion's, and neither register can move across the unit
-boundary without a clock more per window, because the acquisition writes its last metrics in the clock before the
-backward pass starts from them. The layout run of this tree missed setup by 0.85 ns at the slow corner after global
-routing (``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"``) and was stopped in its first detailed
-routing pass, and the miss is listed in the known issues.
+and no path from ``nu`` reaches a port. The backward pass then still took the acquisition's metrics through input
+ports, and the paths from those ports through the first step, the radix-4 step and the minimum after the first step
+into the ``metric`` register and to the ``read_metric`` ports failed. The layout of the recursion as on commit 4550e98
+missed setup by 0.85 ns at the slow corner after global routing (``make pnr DESIGN=rsc_map_recursion_pnr
+DESIGN_PARAMS="STEPS 2"``) and was stopped in its first detailed routing pass. A register on that path would cost a
+clock per window, because the acquisition writes its last metrics in the clock before the backward pass starts from
+them. The engine therefore runs two recursions of the backward form that swap roles every window period, and the one
+that acquired in the last period runs the backward pass from its own stored metrics (Decoding algorithm, section
+Timing of the max-log-MAP engine). The recursion has no metric input ports now, so every path from its ports ends at
+a register of the first stage. It has not been laid out since.
 
 The output calculation's 5,040 cells need 195 % of the core of its 240 um die at ``STEPS`` = 2, so that run gets a
 480 um die (``DIE_SIDE_rsc_output_calc_steps2``). The QPP generator also gets a 480 um die at two steps a clock,

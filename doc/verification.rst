@@ -112,6 +112,13 @@ every clock edge:
 A step marked ``first`` or a kill drops the results still owed by the stream before it, so a test counts the results
 it dropped and checks those that came earlier.
 
+The engine's two recursions of the backward form swap roles every window period. ``rsc_map_engine_chk`` asserts that
+in every period the recursion in the backward role takes exactly the steps of the backward pass and the other one
+those of the acquisition (``a_pair_role``), and that a backward pass starts from the acquired metrics only in the
+recursion whose last step was that of the acquisition at the first step of the next window (``a_acquired_start``).
+On copies of the engine, ``map_codes`` at ``SEED=1`` on the small build fails ``a_pair_role`` when the role select
+starts from the other parity and ``a_acquired_start`` when every backward pass starts one group late.
+
 ===============  ===========================================================================================
 Test             Stimulus
 ===============  ===========================================================================================
@@ -892,10 +899,12 @@ compare equals two one-step compares) and ``lemma_minimum`` (the minimum kept fo
 proved, because no run of them finished, so they rest on simulation (Known issues). The max-log-MAP proof runs at one
 step a clock, and the two-step form of its single-step check runs only in simulation.
 
-``make formal`` proves 671 properties in its 36 default tasks without a depth bound: 67 in ``qpp``, 186 in ``metric``,
-405 in ``map`` and 13 in ``job``. On commit 2fa3c0e, ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` ran them
-in 518 seconds on a shared 8-core machine, and the longest task was the ``map`` task ``backward_handover`` at 324
-seconds. With 4 tasks at a time the target has been timed only beside the rest of CI (README, section Results).
+``make formal`` proves 590 properties in its 36 default tasks without a depth bound: 67 in ``qpp``, 186 in ``metric``,
+324 in ``map`` and 13 in ``job``. On commit 2fa3c0e, whose ``map`` harness still bound the checker to a second
+recursion and proved 405 properties, ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` ran them in 518 seconds
+on a shared 8-core machine. The four ``map`` tasks of this tree ran in 374 seconds, two at a time, and the longest of
+them was ``backward_acquired`` at 318 seconds. With 4 tasks at a time the target has been timed only beside the rest
+of CI (README, section Results).
 
 Mutants
 -------
@@ -938,7 +947,7 @@ m038  ``rsc_map_engine``     stream length taken in clocks without a step  ``map
 ====  =====================  ============================================  ==============  ==========================
 
 m035 first survived ``map_kill``, because the extra acquisition step only disturbs metrics that the next acquisition
-starts afresh before any handover. It is killed by ``a_recursion_on_advance`` in ``rsc_map_engine_chk``, added for it, which asserts the
+starts afresh before any backward pass starts from them. It is killed by ``a_recursion_on_advance`` in ``rsc_map_engine_chk``, added for it, which asserts the
 Decoding algorithm's rule that a recursion steps only when the engine advances and never after a drop.
 
 Rows m039 to m044 were drawn across the RTL that took the ``STEPS`` or ``PORTS`` parameter for two steps a clock,
