@@ -950,6 +950,11 @@ m035 first survived ``map_kill``, because the extra acquisition step only distur
 starts afresh before any backward pass starts from them. It is killed by ``a_recursion_on_advance`` in ``rsc_map_engine_chk``, added for it, which asserts the
 Decoding algorithm's rule that a recursion steps only when the engine advances and never after a drop.
 
+Since the two backward recursions swap roles, the rows of the max-log-MAP engine and recursion (m033 to m036, m038 and
+m043) were run again with ``--parallel 2`` and all six were killed. ``a_single_steps`` now starts from the start set
+of the pass and no longer from the recursion's selected metrics, so it kills m033 and m036 first, and
+``a_reach_count`` kills m043. No row of the table lies on a line that the swap changed.
+
 Rows m039 to m044 were drawn across the RTL that took the ``STEPS`` or ``PORTS`` parameter for two steps a clock,
 three in control logic::
 
