@@ -358,7 +358,7 @@ module rsc_map_engine
     forward_pass.init   <= forward_step[0].first;
     forward_pass.start  <= forward_step[0].known_start ? MAP_START_STATE0 : MAP_START_EQUAL;
     backward_pass.init  <= backward_end || offset == '0;
-    backward_pass.start <= end_start(backward_end, backward_last, MAP_START_ACQUIRED);
+    backward_pass.start <= end_start(backward_end, backward_last, MAP_START_HANDOVER);
     for (int index = 0; index < STEPS; index++) begin
       acquire_pass.llr_a[STEPS-1-index] <= acquire_step[index].llr_a;
       acquire_pass.llr_b[STEPS-1-index] <= acquire_step[index].llr_b;

@@ -150,13 +150,13 @@ module rsc_map_recursion
   always_comb begin
     for (int q = 0; q < M_MAX; q++) begin
       unique case (cost_start)
-        MAP_START_ACQUIRED: start_metric[q] = metric[q];
+        MAP_START_HANDOVER: start_metric[q] = metric[q];
         MAP_START_STATE0:   start_metric[q] = (q == 0) ? '0 : pm_t'(PM_MAX);
         default:            start_metric[q] = '0;
       endcase
     end
     unique case (cost_start)
-      MAP_START_ACQUIRED: start_reach = reach;
+      MAP_START_HANDOVER: start_reach = reach;
       MAP_START_STATE0:   start_reach = '0;
       default:            start_reach = REACH_ALL;
     endcase

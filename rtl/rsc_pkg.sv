@@ -134,7 +134,7 @@ package rsc_pkg;
   typedef enum logic [1:0] {
     MAP_START_EQUAL    = 2'd0,
     MAP_START_STATE0   = 2'd1,
-    MAP_START_ACQUIRED = 2'd2
+    MAP_START_HANDOVER = 2'd2
   } map_start_e;
 
   // Cost of a label bit against an LLR

@@ -170,6 +170,10 @@ DIE_SIDE_rsc_iter_ctrl_pnr_steps2 = 2600
 # fell from 0.245 ns after global routing to -0.563 ns after detailed routing, so repair keeps
 # 1.5 ns of setup slack, and hold cells go where they leave it.
 SETUP_SLACK_MARGIN_rsc_iter_ctrl_pnr_steps2 = 1.5
+# The max-log-MAP recursion's path from its metric register through one step to the read_metric
+# ports used all of its port budget after global routing at two steps a clock, so repair keeps
+# 1 ns of setup slack there.
+SETUP_SLACK_MARGIN_rsc_map_recursion_pnr_steps2 = 1.0
 
 # The large build's decision memory (rsc_dec_mem at S = 8) has 16 macros of 784 um by 64 um in
 # two columns of four facing pairs. The macros block both vertical routing layers (Metal2 and

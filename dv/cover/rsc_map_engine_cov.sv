@@ -64,7 +64,7 @@ module rsc_map_engine_cov
   assign bubble = stream_open && !stream_ended && step_valid == '0 && offset != '0;
   assign draining = stream_open && stream_ended;
   assign acquire_start = acquire_valid[0] && !drop && (acquire_from_end || offset == '0);
-  assign backward_end = |backward_valid && backward_init && backward_start != MAP_START_ACQUIRED;
+  assign backward_end = |backward_valid && backward_init && backward_start != MAP_START_HANDOVER;
 
   // Last window of 1, 2 to 31 and 32 steps
   c_last_window_1 :

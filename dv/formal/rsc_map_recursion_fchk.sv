@@ -42,7 +42,7 @@ module rsc_map_recursion_fchk
     if (cost_init) begin
       unique case (cost_start)
         MAP_START_STATE0:   steps_before[0] = '0;
-        MAP_START_ACQUIRED: steps_before[0] = steps;
+        MAP_START_HANDOVER: steps_before[0] = steps;
         default:            steps_before[0] = REACH_ALL;
       endcase
     end
@@ -98,7 +98,7 @@ module rsc_map_recursion_fchk
       for (int q = 0; q < M_MAX; q++) begin
         unique case (cost_start)
           MAP_START_STATE0:   single_metric[0][q] = (q == 0) ? '0 : pm_t'(PM_MAX);
-          MAP_START_ACQUIRED: single_metric[0][q] = metric[q];
+          MAP_START_HANDOVER: single_metric[0][q] = metric[q];
           default:            single_metric[0][q] = '0;
         endcase
       end

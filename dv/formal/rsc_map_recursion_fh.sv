@@ -83,7 +83,7 @@ module rsc_map_recursion_fh
       acquiring <= 1'b0;
     end else if (|step_valid && step_init && !drop) begin
       need_init <= 1'b0;
-      acquiring <= step_start != MAP_START_ACQUIRED;
+      acquiring <= step_start != MAP_START_HANDOVER;
     end
   end
 
@@ -92,7 +92,7 @@ module rsc_map_recursion_fh
     if (|step_valid && step_init) begin
       assume (step_start != MAP_START_EQUAL || EQUAL);
       assume (step_start != MAP_START_STATE0 || STATE0);
-      assume (step_start != MAP_START_ACQUIRED || (ACQUIRED && acquiring));
+      assume (step_start != MAP_START_HANDOVER || (ACQUIRED && acquiring));
       assume (step_start != 2'd3);
     end
   end

@@ -497,7 +497,7 @@ module rsc_map_engine_chk
 
     assign backward_role = parity_line[2] == side;
     assign acquired_start = |pair_acs[side] && pair_init[side] &&
-        pair_start[side] == MAP_START_ACQUIRED;
+        pair_start[side] == MAP_START_HANDOVER;
 
     always_ff @(posedge clk) begin
       if (!rst_n || drop) begin
