@@ -139,6 +139,14 @@ Test             Stimulus
 ``map_reset``    a reset in mid-stream and during the drain, each followed by a stream that must decode
 ``map_steps``    at two steps a clock only: one single step at every offset of a window in either slot, clocks
                  that carry only their second step, and every last-window length
+``map_windows``  stream lengths 1 to 9 and within two steps of every window boundary up to 161 steps, as
+                 inner, open outer and terminated outer streams, each with four placements of single steps
+                 (all paired, a start on the second slot, the steps on both sides of every boundary alone,
+                 random single steps) and with idle clocks at the window boundaries of outer streams.
+                 Terminated streams of 2 to 5 whole windows where the acquisition from the end decides an
+                 output, found by a search. Chains of two to five streams without an idle clock between them.
+                 A kill or a new first step after every step of the first four windows of a stream, and in
+                 every clock from 0 to 139 clocks after an end step, each followed by a stream that must decode
 ===============  ===========================================================================================
 
 Every test up to ``map_reset`` runs on both builds, and the build and ``SEED`` seed the draw. The engine takes only
@@ -151,6 +159,12 @@ either slot (``+single=`` sets the share, ``map_steps`` places its own). A resul
 the tick of its group of two steps, one clock later unless it is the first result of a group in a stream that began on
 a second step, and always in the slot of its step. In a stream without gaps every result therefore leaves 74 clocks
 after its step. The log gives the range of clocks from the step marked ``end`` to the last result.
+
+``map_windows`` places its own single steps and idle clocks (``+single=0 +idle=0``), so that a kill or a new stream
+falls exactly where the suite puts it. It runs at one step a clock on the small build and as ``map_windows_steps2``
+on the large build only. Five faulty expectations were each checked to fail both runs at ``SEED=1``: the acquisition
+started from equal metrics where exactly 32 steps follow a window, where fewer follow, or in both cases, no
+acquisition before every odd window, and an acquisition one step short before every odd window.
 
 The vector script refuses a suite that misses its purpose: a ties case without a zero LLR, a maximum-magnitude group
 whose stored metrics stay below 240, or a search that finds no stream where the flags or the acquisition's end rule

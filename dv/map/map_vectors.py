@@ -269,6 +269,21 @@ def suite_bubbles(suite):
                 case.drain()
 
 
+def end_acquisition_stream(rng, windows, nu):
+    """Search a terminated outer stream of whole windows in which the acquisition from the end decides an output."""
+    for attempt in range(300):
+        if attempt % 20 == 0:
+            trellis = random_outer(nu, rng)
+        steps = windows * WINDOW
+        a, b = vectors.siso_inputs(pick(rng, ["codeword", "random"]), "outer", trellis, steps, rng)
+        known = int(rng.integers(0, 2))
+        full = map_reference.Stream(trellis, "outer", 16, a, b, known, True).outputs()
+        short = map_reference.Stream(trellis, "outer", 16, a, b, known, True, False).outputs()
+        if any((full[name] != short[name]).any() for name in map_reference.OUTPUTS):
+            return trellis, a, b, known
+    return None
+
+
 def suite_lengths(suite):
     rng = suite.rng
     longest = 5 * WINDOW
@@ -290,18 +305,7 @@ def suite_lengths(suite):
     # Exactly L steps after a window, where the acquisition from the terminated end decides an output
     for windows in range(2, 6):
         for nu in (1, 3, 4, 4):
-            found = None
-            for attempt in range(300):
-                if attempt % 20 == 0:
-                    trellis = random_outer(nu, rng)
-                steps = windows * WINDOW
-                a, b = vectors.siso_inputs(pick(rng, ["codeword", "random"]), "outer", trellis, steps, rng)
-                known = int(rng.integers(0, 2))
-                full = map_reference.Stream(trellis, "outer", 16, a, b, known, True).outputs()
-                short = map_reference.Stream(trellis, "outer", 16, a, b, known, True, False).outputs()
-                if any((full[name] != short[name]).any() for name in map_reference.OUTPUTS):
-                    found = (trellis, a, b, known)
-                    break
+            found = end_acquisition_stream(rng, windows, nu)
             if found is None:
                 continue
             suite.acquisition_decided += 1
@@ -573,6 +577,142 @@ def suite_steps(suite):
                 case.drain()
 
 
+def boundary_lengths():
+    """Stream lengths 1 to 9 and within two steps of every window boundary up to five windows and one step."""
+    longest = 5 * WINDOW + 1
+    near = {WINDOW * k + d for k in range(1, 6) for d in range(-2, 3)}
+    return sorted(x for x in set(range(1, 10)) | near if x <= longest)
+
+
+def window_singles(rng, steps, pattern):
+    """Slots of the steps that a clock carries alone at two steps a clock, for one of four patterns.
+
+    0 leaves every step paired from the first slot, 1 starts on the second slot so that every later window boundary
+    falls inside a clock, 2 puts the last step of every window and the first of the next alone, and 3 scatters single
+    steps at random.
+    """
+    alone = {}
+    if pattern == 1:
+        alone[0] = 1
+    elif pattern == 2:
+        for boundary in range(WINDOW, steps, WINDOW):
+            alone[boundary - 1] = int(rng.integers(0, 2))
+            alone[boundary] = int(rng.integers(0, 2))
+        alone[steps - 1] = int(rng.integers(0, 2))
+    elif pattern == 3:
+        for s in range(steps):
+            if rng.random() < 0.1:
+                alone[s] = int(rng.integers(0, 2))
+        if rng.random() < 0.5:
+            alone[0] = 1
+    return alone
+
+
+def boundary_bubbles(rng, steps):
+    """Idle clocks before some window boundaries and before the last step of some windows."""
+    bubbles = random_bubbles(rng, steps, 0.05)
+    for boundary in range(WINDOW, steps, WINDOW):
+        if rng.random() < 0.5:
+            bubbles[boundary] += 1
+        if rng.random() < 0.3:
+            bubbles[boundary - 1] += int(rng.integers(1, 3))
+    return bubbles
+
+
+def suite_windows(suite):
+    """Streams ending near window boundaries, back to back, and kills and new streams at every phase of a window."""
+    rng = suite.rng
+    lengths = boundary_lengths()
+    kinds = (("inner", 0), ("outer", 0), ("outer", 1))
+
+    # A scale of 0 would zero every extrinsic
+    def new_case(name, mode, nu):
+        trellis = random_outer(nu, rng) if mode == "outer" else random_inner(nu, rng)
+        return suite.case("%s_%s_nu%d" % (mode, name, nu), mode, "random_%s" % mode, trellis,
+                          int(rng.integers(1, 17)))
+
+    # Every boundary length in every kind, with each single-step pattern
+    cases = {}
+    for number, steps in enumerate(lengths):
+        nu = 1 + number % 4
+        for mode, terminated in kinds:
+            if (mode, nu) not in cases:
+                cases[(mode, nu)] = new_case("lengths", mode, nu)
+            case = cases[(mode, nu)]
+            for pattern in range(4):
+                known = (pattern + steps) % 2
+                last = terminated if mode == "outer" else pattern % 2
+                a, b = case.inputs(pick(rng, ["codeword", "codeword", "random"]), steps)
+                bubbles = boundary_bubbles(rng, steps) if mode == "outer" and pattern >= 2 else None
+                case.stream(a, b, known, last, bubbles, alone=window_singles(rng, steps, pattern))
+                case.drain()
+
+    # Whole windows where the acquisition from the terminated end decides an output, with each single-step pattern
+    for windows in range(2, 6):
+        for nu in (3, 4):
+            found = end_acquisition_stream(rng, windows, nu)
+            if found is None:
+                continue
+            trellis, a, b, known = found
+            suite.acquisition_decided += 1
+            case = suite.case("outer_end_acquisition_%d_nu%d" % (windows, nu), "outer", "random_outer", trellis, 16)
+            for pattern in range(4):
+                case.stream(a, b, known, 1, alone=window_singles(rng, len(a), pattern))
+                case.drain()
+    if suite.acquisition_decided == 0:
+        raise ModelError("no stream found where the acquisition from the terminated end decides an output")
+
+    def next_stream(case, steps=None):
+        steps = steps or pick(rng, lengths)
+        a, b = case.inputs(pick(rng, ["codeword", "random"]), steps)
+        last = int(rng.integers(0, 2))
+        case.stream(a, b, int(rng.integers(0, 2)), last, alone=window_singles(rng, steps, int(rng.integers(0, 4))))
+
+    # Back-to-back chains of boundary lengths without an idle clock, the last one drained
+    for mode in ("outer", "inner"):
+        for number in range(2):
+            nu = int(rng.integers(1, 5))
+            case = new_case("chains_%d" % number, mode, nu)
+            for _ in range(12):
+                for _ in range(int(rng.integers(2, 6))):
+                    next_stream(case)
+                case.drain()
+
+    # A kill or a new first step after every step of the first four windows, so at every phase of an even and of an
+    # odd window period
+    for mode in ("outer", "inner"):
+        for action in ("kill", "first"):
+            nu = int(rng.integers(1, 5))
+            case = new_case("cut_%s" % action, mode, nu)
+            for cut in range(1, 4 * WINDOW + 1):
+                steps = cut + int(rng.integers(1, 2 * WINDOW))
+                a, b = case.inputs(pick(rng, ["codeword", "random"]), steps)
+                case.stream(a, b, int(rng.integers(0, 2)), int(rng.integers(0, 2)), cut=cut,
+                            alone=window_singles(rng, steps, int(rng.integers(0, 4))))
+                if action == "kill":
+                    case.kill()
+                    case.idle(int(rng.integers(0, 3)))
+                next_stream(case)
+                case.drain()
+
+    # A kill or a new first step in every clock of the drain after an end step, from idle or flush clocks
+    for mode in ("outer", "inner"):
+        for action in ("kill", "first"):
+            nu = int(rng.integers(1, 5))
+            case = new_case("drain_%s" % action, mode, nu)
+            for gap in range(4 * WINDOW + 12):
+                next_stream(case, pick(rng, lengths) if gap % 3 else int(rng.integers(1, 5 * WINDOW + 2)))
+                if gap % 2:
+                    case.flush(gap)
+                else:
+                    case.idle(gap)
+                if action == "kill":
+                    case.kill()
+                    case.idle(int(rng.integers(0, 3)))
+                next_stream(case)
+                case.drain()
+
+
 SUITES = {
     "codes": suite_codes,
     "bubbles": suite_bubbles,
@@ -582,6 +722,7 @@ SUITES = {
     "kill": suite_kill,
     "reset": suite_reset,
     "steps": suite_steps,
+    "windows": suite_windows,
 }
 
 
