@@ -463,6 +463,13 @@ Test                                  What it checks
                                       state
 ``top_map_low_scale``                 The same outer code at ``SCALE`` 2, with no stop condition, so that the extrinsics
                                       stay below their clip and show the LLRs that the unreachable-state flags change
+``top_map_window_short``              Three frames at rate 1/2 over exactly 4 iterations, K = 123 on the small build
+                                      and K = 248 on the large build, where every inner and outer stream ends one step
+                                      before a window boundary of the engine
+``top_map_window_over``               The same at rate 2/3 with K = 168 (small build) and K = 172 (large build), where
+                                      every inner stream ends one step after a window boundary and the outer streams
+                                      end at one (an open stream of 128 or 64 steps) and one step after one (a
+                                      terminated stream of 129 or 65 steps)
 ``top_map_loopback``                  The rate 1/2 loopback of ``top_loopback_1_2`` in max-log-MAP mode
 ``top_map_mixed``                     Four slots with the same ``N`` at rates 1/2 to 4/5 with SOVA Hagenauer,
                                       max-log-MAP, SOVA Battail and max-log-MAP. Thirteen DECODE and ENCODE jobs are

@@ -60,6 +60,14 @@ CASES = {
     # Scale 2 keeps the extrinsics below the clip, so the LLRs that the unreachable-state flags change reach them
     "map_low_scale": dict(k=1024, rate="1/2", crc=16, jobs=2, max_iter=4, stop=0, outer="ff_7_6", scale=2,
                           algorithm=2),
+    # Streams that end near a window boundary of the max-log-MAP engine, by S. At rate 1/2 every inner and outer
+    # stream ends one step before a boundary (inner 159, outer 95 steps on the small build). At rate 2/3 every inner
+    # stream ends one step after one, and the outer streams end at and one step after one (outer 128 and 129 steps
+    # on the small build, 64 and 65 among others on the large build).
+    "map_window_short": dict(k={8: 248, 2: 123}, rate="1/2", crc=16, jobs=3, max_iter=4, stop=0, ebn0=2.5,
+                             algorithm=2),
+    "map_window_over": dict(k={8: 172, 2: 168}, rate="2/3", crc=16, jobs=3, max_iter=4, stop=0, ebn0=3.0,
+                            algorithm=2),
 }
 
 # Two steps a clock, large build: every K of rate 1/2 whose W = N/8 is odd and below 32, such a K at the other rates
