@@ -864,8 +864,9 @@ configuration and step input at its own boundary, where the SISO engine register
 engine's timing at its ports is the same. OpenROAD's ``report_checks`` on the flow's synthesized netlist of this tree
 (``1_2_yosys.v``, slow corner, the flow's SDC, no buffering) gives 10.437 ns of slack from the input ports and
 0.704 ns to the output ports, and -5.780 ns between registers, most of it in the unbuffered fanout of the ``nu``
-register, which placement buffers. At 73,360 cells the unit is more than twice what routes in an hour, and it has not
-been laid out on this tree (see Known issues).
+register, which placement buffers. The layout of its 73,360 cells passes on commit 4550e98, whose inputs give the
+same stamp as this tree's (see Layout results), with 0.765 ns of setup slack at the slow corner and 0.160 ns of hold
+slack at the fast corner. Its detailed routing took 4 h 14 min on 4 cores.
 
 The reliability update at ``STEPS`` = 2 has a sparser core than at one step a clock. At 25 % utilization and a
 placement density of 0.4 (commit 928ee7d) its first three detailed routing passes ended with 30,545, 17,841 and 16,586
@@ -885,14 +886,19 @@ the radix-4 step to the ``read_metric`` port, which missed setup by 2.941 ns at 
 on commit 928ee7d. The recursion now registers its configuration at its own boundary, as the engine did before it,
 and no path from ``nu`` reaches a port. The backward pass then still took the acquisition's metrics through input
 ports, and the paths from those ports through the first step, the radix-4 step and the minimum after the first step
-into the ``metric`` register and to the ``read_metric`` ports failed. The layout of the recursion as on commit 4550e98
+into the ``metric`` register and to the ``read_metric`` ports failed. After global routing 134 endpoints missed
+setup at the slow corner, 34 ``read_metric`` ports (worst -0.850 ns) and 100 bits of the ``metric`` register (worst
+-0.725 ns). The layout of the recursion as on commit 4550e98
 missed setup by 0.85 ns at the slow corner after global routing (``make pnr DESIGN=rsc_map_recursion_pnr
 DESIGN_PARAMS="STEPS 2"``) and was stopped in its first detailed routing pass. A register on that path would cost a
 clock per window, because the acquisition writes its last metrics in the clock before the backward pass starts from
 them. The engine therefore runs two recursions of the backward form that swap roles every window period, and the one
 that acquired in the last period runs the backward pass from its own stored metrics (Decoding algorithm, section
 Timing of the max-log-MAP engine). The recursion has no metric input ports now, so every path from its ports ends at
-a register of the first stage. It has not been laid out since.
+a register of the first stage. Its layout on this tree (34,986 cells, with repair keeping 1 ns of setup slack,
+``SETUP_SLACK_MARGIN_rsc_map_recursion_pnr_steps2``) met setup with 0.50 ns after global routing, on a path between
+two bits of the ``metric`` register, and was stopped in its third detailed routing iteration with 341 violations
+left, to leave the machine to the CI run.
 
 The output calculation's 5,040 cells need 195 % of the core of its 240 um die at ``STEPS`` = 2, so that run gets a
 480 um die (``DIE_SIDE_rsc_output_calc_steps2``). The QPP generator also gets a 480 um die at two steps a clock,
@@ -1112,6 +1118,36 @@ not read, and a layout started before ``make pnr`` wrote stamps has none, so it 
      - pass
      - ``make pnr DESIGN=rsc_job_engine_pnr``
      - c074434
+   * - rsc_metric_manager (STEPS 2)
+     - 73,360
+     - 0
+     - 544,180
+     - 2.524
+     - 23 %
+     - 0.765
+     - 0.725
+     - 8.322
+     - 0.160
+     - 43,356 of 43,356
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"``
+     - 4550e98
+   * - rsc_regfile_pnr (STEPS 2)
+     - 33,288
+     - 0
+     - 638,852
+     - 1.581
+     - 43 %
+     - 2.844
+     - 0.549
+     - 6.341
+     - 0.091
+     - 40,754 of 40,754
+     - 0
+     - pass
+     - ``make pnr DESIGN=rsc_regfile_pnr DESIGN_PARAMS="STEPS 2"``
+     - 4550e98
    * - rsc_regfile_pnr
      - 33,391
      - 0

@@ -202,13 +202,12 @@ Implementation and sign-off
    * - Issue
      - Reason and status
    * - Timing with wires is known only unit by unit.
-     - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. The
-       large build meets 64 MHz there with 2.634 ns of setup slack (engine runs on commit aeba0d2) and the small build
-       with 5.100 ns. Wire delay, the reset net and hold at both corners are checked only by ``make pnr``, one unit at
-       a time against the port budgets of ``syn/rsc.sdc``, and the paths between units are not timed with their
-       wires. The large build's worst path runs through 73 levels of logic in the recursions of the max-log-MAP
-       engine, which leave the least margin for wires, and the recursion misses setup in its own layout at two steps a
-       clock (see below).
+     - ``make synth`` buffers the netlist without placement and times it at the slow corner without wire delay. On
+       commit dbde799 the large build meets 64 MHz there with 2.526 ns of setup slack, and the small build met it with
+       5.100 ns on commit 063b8f6. Wire delay, the reset net and hold at both corners are checked only by
+       ``make pnr``, one unit at a time against the port budgets of ``syn/rsc.sdc``, and the paths between units are
+       not timed with their wires. The large build's worst path runs through 73 levels of logic in the forward
+       recursion of the max-log-MAP engine, which leaves the least margin for wires.
    * - SRAM macro read data arrives 7 to 9 ns after the clock at the slow corner.
      - Every unit that owns a macro registers the read data, and any parity result or select on it, before it leaves
        the unit. The closest macro read path of the large build is the LLR store read into its own read register,
@@ -235,7 +234,12 @@ Implementation and sign-off
        which Verilator takes 707 s on one core. On 2 cores the run is estimated at about four hours from its CPU time,
        and this was not measured. A testbench compile, a formal task or a mutant stops after an hour, so a more
        heavily loaded machine can fail CI by time alone. In that run, at the lower priority, the datapath testbench
-       compile of mutant ``m005`` took 1,967 s and the formal task ``map/backward_handover`` 1,942 s.
+       compile of mutant ``m005`` took 1,967 s and the formal task ``map/backward_handover`` 1,942 s (that task is ``map/backward_acquired`` on this tree).
+   * - The max-log-MAP suites run twice on the large build.
+     - ``map_codes_steps2`` to ``map_reset_steps2`` of ``dv/tests/map.list`` give ``-GSTEPS=2``, which
+       ``scripts/run_tests.py`` drops on the large build because the build already sets it, so each runs the same
+       binary with the same plusargs and seed as ``map_codes`` to ``map_reset`` there. The lines were left in, and
+       other lists were not checked for the same kind of duplicate.
    * - The large build is synthesized and timed in three runs, not as one netlist.
      - The one-step large build of 1.7 million cells took 6.1 GB in OpenROAD on commit df8ddae, so its four million cells at two steps
        are estimated at about 15 GB, more than a shared machine leaves free. ``make synth BUILD=large`` therefore maps
@@ -250,49 +254,44 @@ Implementation and sign-off
        calculator's held results). Those layouts are from before the parameter, and Implementation, section Layout
        results, gives the commit of each. ``make synth BUILD=small`` on commit 063b8f6 times these units before
        placement with 5.100 ns of worst slack.
-   * - ``make synth`` and ``make gate`` were not run on this tree.
-     - Their figures are from commit 063b8f6, with the large build's engine runs from commit aeba0d2. Since then the
-       metric manager and the max-log-MAP recursion register their configuration and step input at their own
-       boundaries, where the engines registered the same values one clock earlier, and ``rsc_map_buffer`` splits an
-       array over 4,096 bits into two banks (the small build's alpha buffer). ``make lint``, ``make elab`` and the
-       tests of ``bash .ci/run`` pass on this tree, but its synthesis and timing before placement, and the small
-       build's gate-level checks, were not measured again.
-   * - ``make pnr`` fails on this tree, and several of its layouts were not run again after the last change.
-     - Plain ``make pnr`` lays out every line of ``syn/pnr_large.list`` and fails while the metric manager has no
-       layout and the max-log-MAP recursion misses setup (the next two entries). Of its other layouts, these pass on
-       this tree's RTL: the ingress, the AXI manager, the frame synchronizer, the reliability update and the iteration
-       controller at ``STEPS`` = 2 (Implementation, section Layout results). The hard decision traceback, output
-       calculation, LLR store and QPP generator at ``STEPS`` = 2 passed on commit 928ee7d, whose RTL of those units is
-       the same apart from the ID register's version constant in the package. These were not run again after their
-       RTL changed: the decision memory and the encoder (commit f426f43, before the dual-port form of ``rsc_ram``), the
-       LLR stage and the job engine (commit c074434), the output packer (commit 0bbcac5), the register file (commit
-       c074434, now at ``STEPS`` = 2), and the alpha buffer in its 16-entry form of ``STEPS`` = 2. A Yosys comparison
-       of the synthesized logic of those commits with this tree's, with registers matched by name and the macros
-       left out, found the decision memory, LLR stage, output packer and job engine equal, the encoder equal apart
-       from one unused port bit, and the register file different only in its ID read constants. It is not a layout,
-       and eqy was not run.
+   * - ``make synth BUILD=small`` and ``make gate`` were not run on this tree.
+     - Their figures are from commit 063b8f6. Since then the metric manager and the max-log-MAP recursion register
+       their configuration at their own boundaries, the max-log-MAP engine's two backward recursions swap roles every
+       window period, and ``rsc_map_buffer`` splits an array over 4,096 bits into two banks (the small build's alpha
+       buffer). ``make lint``, ``make elab`` and the tests of ``bash .ci/run`` pass on this tree, and plain
+       ``make synth`` (the large build) passes on commit dbde799, but the small build's synthesis and its gate-level
+       checks were not measured again.
+   * - ``make pnr`` fails on this tree, because several of its layouts were not run on this tree's inputs.
+     - Plain ``make pnr`` lays out every line of ``syn/pnr_large.list``, and its results table fails a layout whose
+       input stamp differs from the tree. These passed on inputs that give the same stamp as this tree's
+       (Implementation, section Layout results): the metric manager and the register file at ``STEPS`` = 2 on commit
+       4550e98, and the reliability update and the iteration controller at ``STEPS`` = 2, the frame synchronizer, the
+       ingress and the AXI manager on that commit or before it. They were started before ``make pnr`` wrote stamps,
+       and of their work folders only those of the metric manager and the register file were kept, with a stamp
+       written afterwards by ``scripts/pnr_stamp.py show`` from the checkout of commit 4550e98 that they read. A plain
+       ``make pnr`` of a clean checkout lays all of them out again. The hard decision traceback, output calculation, LLR store and QPP generator at ``STEPS`` = 2
+       passed on commit 928ee7d, whose RTL of those units is the same apart from the ID register's version constant
+       in the package. These were not run again after their RTL changed: the decision memory and the encoder
+       (commit f426f43, before the dual-port form of ``rsc_ram``), the LLR stage and the job engine (commit c074434),
+       the output packer (commit 0bbcac5) and the alpha buffer in its 16-entry form. A Yosys comparison of the
+       synthesized logic of those commits with this tree's, with registers matched by name and the macros left out,
+       found the decision memory, LLR stage, output packer and job engine equal and the encoder equal apart from one
+       unused port bit. It is not a layout, and eqy was not run. The inner schedule, correction pass, outer reader
+       and lane gearboxes have lines in both lists and have not been laid out. ``make pnr BUILD=small`` was not run.
    * - Part of the decoder's logic is in no layout.
-     - ``make pnr`` lays out the units, not the logic that joins them: ``rsc_decoder``, the inner schedule and pass,
-       the prior crossbars, the outer reader and gearboxes, the output gearboxes and the own logic of each SISO and
-       max-log-MAP engine (about 26,200 flop bits in the large build, read from a Yosys elaboration). The iteration
-       controller is laid out at S = 2 only, the max-log-MAP recursion only in its backward form, and no passing
-       layout holds ``rsc_acs_radix4``. That logic is timed only by ``make synth`` before placement.
-   * - The metric manager is not laid out at ``STEPS`` = 2.
-     - It now registers its configuration and step input at its own boundary, and before buffering its input ports
-       have 10.437 ns of setup slack and its output ports 0.704 ns (Implementation, section Two steps a clock). Its
-       73,360 cells are more than twice what routes in an hour, and
-       ``make pnr DESIGN=rsc_metric_manager DESIGN_PARAMS="STEPS 2"`` was not run on this tree, because it could not end
-       before the CI run. Its 16 states are fixed by the package, and it has no chain of identical stages that a layout
-       top could shorten, so it is laid out whole.
-   * - The max-log-MAP recursion misses setup in its layout at ``STEPS`` = 2.
-     - Its worst paths start at the ``handover_metric`` ports, with their 4.0 ns input budget, and end at the
-       recursion's ``metric`` register after the first step, the radix-4 step and the minimum of the first step. On
-       this tree ``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"`` missed setup at the slow corner by
-       0.85 ns (-56.78 ns in total) after global routing, and was stopped in detailed routing to leave the machine to
-       the CI run. In the engine the path runs between the acquisition's and
-       the backward recursion's ``metric`` registers, and a register moved across the unit boundary would add a clock
-       to every window, so the path is left as it is after two runs (Implementation, section Two steps a clock). The
-       path between ``nu`` and ``read_metric`` that failed on commit 928ee7d no longer exists.
+     - The own logic of ``rsc_decoder`` and of each SISO and max-log-MAP engine is in no layout (Implementation,
+       section Decoder halves, gives its cells). Of the decoder's units, the inner schedule with its prior
+       crossbars, the correction pass, the outer reader and the lane gearboxes have layout lines but no run. The
+       iteration controller is laid out at S = 2 only, and the max-log-MAP recursion only in its backward form. That
+       logic is timed only by ``make synth`` before placement.
+   * - The max-log-MAP recursion at ``STEPS`` = 2 has no finished layout of this tree.
+     - The recursion has no metric input ports, because the engine's two backward recursions swap roles every window
+       period and a backward pass starts from the recursion's own acquired metrics, so the paths from the former
+       ``handover_metric`` ports into the ``metric`` register and to the ``read_metric`` ports are gone. On this tree
+       ``make pnr DESIGN=rsc_map_recursion_pnr DESIGN_PARAMS="STEPS 2"`` (34,986 cells, repair to 1 ns of setup slack)
+       met setup at the slow corner with 0.50 ns after global routing, on a path between two bits of the ``metric``
+       register. Its detailed routing had 341 violations left in its third iteration when it was stopped to leave
+       the machine to the CI run, so it has no routed figures and no hold figures at the fast corner.
    * - The register file testbench draws other random configurations in its coverage build than without coverage,
        for the same seed.
      - ``regfile_slot`` at ``SEED=1`` on the small build makes 9,457 checks with coverage and 9,029 without, on
@@ -310,10 +309,10 @@ Implementation and sign-off
        ``make pnr DESIGN=rsc_rtu_pnr`` did not finish on commit df8ddae. The unit passes at 25 % utilization, a
        density of 0.4 and more of Metal2 and Metal3 held back in global routing, and at ``STEPS`` = 2 at 20 %
        utilization with padding beside each cell in placement (Implementation, section Two steps a clock).
-   * - The metric manager's layout figures do not come from a plain ``make pnr DESIGN=rsc_metric_manager`` of this
-       tree.
+   * - The metric manager's layout at ``STEPS`` = 1 does not come from a plain ``make pnr`` of its tree.
      - Its floorplan had the core 17.5 um inside the die, where ``syn/config.mk`` gives 20 um, and its detailed
-       routing was run again from its global route with the flow's ``do-5_2_route`` and ``do-finish`` steps.
+       routing was run again from its global route with the flow's ``do-5_2_route`` and ``do-finish`` steps. Its
+       layout at ``STEPS`` = 2 is a plain run.
    * - The output packer routes only with a sparse placement.
      - At a placement density of 0.6 its detailed routing did not finish. It passes at 0.4 with more of Metal2 and
        Metal3 left free in global routing (Implementation, section Layout).

@@ -61,7 +61,7 @@ The whole design is far past 40,000 cells, so `make pnr` lays out each build uni
 
 ## Results
 
-Each figure names the command that measured it, and a figure measured on other RTL names its commit. A figure without a commit is of this tree's RTL: the test, throughput, coverage, formal, mutant and CI figures come from the run of `bash .ci/run` on commit be87125, after which only documents and the flow settings changed. The synthesis and gate-level figures come from runs of commit 063b8f6, with the engine runs of the large build on commit aeba0d2, and `make synth` and `make gate` were not run again after the metric manager and the max-log-MAP recursion took registers at their own boundaries and the max-log-MAP buffer took banks. A target is the requirement's figure. The Implementation guide explains the runs.
+Each figure names the command that measured it, and a figure measured on other RTL names its commit. A figure without a commit is of this tree's RTL: the test, throughput, coverage, formal, mutant and CI figures come from the run of `bash .ci/run` on commit be87125, after which only documents and the flow settings changed. The large build's synthesis figures come from `make synth` on commit dbde799, whose RTL is this tree's. The small build's synthesis and the gate-level figures come from runs of commit 063b8f6, and `make synth BUILD=small` and `make gate` were not run again after the metric manager and the max-log-MAP recursion took registers at their own boundaries, the max-log-MAP engine's backward recursions began to swap roles and the max-log-MAP buffer took banks. A target is the requirement's figure. The Implementation guide explains the runs.
 
 | figure | target | result | measured by |
 |---|---|---|---|
@@ -86,11 +86,11 @@ Each figure names the command that measured it, and a figure measured on other R
 | Bounded recovery, cycles from an abort, AXI error response or parity error to the completion write and the next descriptor fetch | completion written and ready again within 256 cycles | at most 176 cycles in the control-path error tests, 51 to 195 cycles in the top-level error and parity tests on commit c2fa031, which counted parity cases from the flip, at most 77 cycles (large build) and 85 cycles (small build) from the failing read in `top_parity` with seeds 1 to 10, measured on commit 20fbf91 | `make test BUILD=large TEST=ctrl_errors`, `make test BUILD=small TEST=top_abort,top_bus_err_desc,top_bus_err_data,top_bus_err_cpl,top_parity`, `make test BUILD=large TEST=top_parity SEED=n` and `BUILD=small`, n = 1 to 10 |
 | Formal properties (interleaver banks and ports, one and two steps a clock, normalization, metric manager against single steps, completion progress) | all proved | 671 of 671 proved, unbounded (interleaver 67, metric manager 186, max-log-MAP recursion 405, job engine 13), 36 tasks in 3,531 s with 4 at a time at a lower priority beside the rest of CI; the two-step metric manager tasks hold under three lemmas that no task proves (Known issues) | `make formal` (run by `bash .ci/run`) |
 | Mutants | 30 one-line RTL faults, half in control logic, each killed or proved equivalent by eqy or mcy, at most two waived with a reason | 41 faults, 24 drawn in control logic and 17 in other logic: 38 killed, 1 proved equivalent with eqy and 2 waived with a reason, so none survives. The rows whose lines moved into `rsc_acs` or changed with the `STEPS` parameter follow their new text | `make mutants` (run by `bash .ci/run`) |
-| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.100 ns, no failing path, max-log-MAP recursions 7.729 ns; large build at two steps a clock 2.634 ns, no failing path, on the max-log-MAP recursions, with the SOVA radix-4 add-compare-select at 5.974 ns, the register exchange at 7.082 ns (reliability update) and 8.487 ns (hard decisions) and the rest of the build at 6.236 ns, timed in split runs with the engine runs on commit aeba0d2 (Implementation, section Synthesis and timing) | `make synth BUILD=small`, `make synth BUILD=large` |
+| Worst setup slack at the slow corner, 64 MHz, buffered netlist before placement | 0 ns or more | small build 5.100 ns, no failing path, max-log-MAP recursions 7.729 ns; large build at two steps a clock 2.526 ns, no failing path, on the max-log-MAP forward recursion, with the SOVA metric manager at 5.361 ns, the register exchange at 7.114 ns (reliability update) and 8.663 ns (hard decisions) and the rest of the build at 6.236 ns, timed in split runs on commit dbde799 (Implementation, section Synthesis and timing) | `make synth BUILD=small`, `make synth BUILD=large` |
 | Area, standard cells before buffering and SRAM macros | none set | small build 509,859 cells (8.06 mm^2) and 22 macros (2.93 mm^2), one max-log-MAP engine 71,190 cells (1.37 mm^2) beside one SOVA engine of 129,052 cells (1.74 mm^2); large build 4,285,935 cells (56.14 mm^2) and 50 macros (5.93 mm^2), one max-log-MAP engine 186,222 cells (2.80 mm^2) beside one SOVA engine of 325,854 cells (3.83 mm^2), the engines from commit aeba0d2 | same runs |
 | Line and branch coverage of `rtl/`, each build, over every test | 90 % of lines and of branches, every cover point of the test plan hit | large build 99.1 % of lines (4,226 of 4,266) and 98.3 % of branches (2,335 of 2,375) over its 301 tests that ran to the end, small build 98.8 % (4,018 of 4,065) and 97.6 % (2,170 of 2,224) over 188, every cover point hit (141 on the large build, 104 on the small). The three listed known failures leave no coverage data | `bash .ci/run`, which runs `make test BUILD=large COVERAGE=1`, `BUILD=small` and `make coverage` |
 | CI run, lint, tests of both builds with coverage, elab, formal and mutants | half an hour | 59 min 26 s on 8 cores, passed, with a layout beside it for its first 16 minutes, so missed (Known issues). The run of commit e107d4e with no other build on the machine took 69 min 51 s and 486 min of user and 21 min of system CPU time. Large build 301 passed and 2 known failures, small build 188 passed and 1 known failure | `bash .ci/run`, which runs `make ci` |
-| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | `make pnr` fails on this tree: the metric manager at `STEPS` = 2 was not laid out and the max-log-MAP recursion at `STEPS` = 2 misses setup at the slow corner (0.85 ns after global routing, from the `handover_metric` ports), see known issues. The units of the decoder halves have lines in both lists and have not been laid out. On this tree the reliability update at `STEPS` = 2 (0.266 ns setup slow, 0.157 ns hold fast, 33,320 nets routed), the iteration controller at `STEPS` = 2 (0.642, 0.034), the frame synchronizer (3.686, 0.095), the ingress (6.408, 0.206) and the AXI manager (5.829, 0.097) pass. At `STEPS` = 2 on commit 928ee7d, whose RTL of these units is the same, the hard decision traceback (0.670, 0.074), the output calculation (4.028, 0.163), the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass. The decision memory, encoder, LLR stage, output packer, job engine and register file passed on the earlier commits given in Implementation, section Layout results, and were not laid out again after their RTL changed; the alpha buffer's 16-entry form was not laid out | `make pnr` (every line of `syn/pnr_large.list`), or `make pnr DESIGN=<top> DESIGN_PARAMS="..."` for one line, then `python3 scripts/pnr_table.py --list syn/pnr_large.list` |
+| Routed units, every net routed, no router DRC violation, setup and hold slack at the slow and fast corners | 0 ns or more, no DRC violation, every net routed | `make pnr` fails on this tree, because its table fails every layout that was not run on this tree's inputs, see known issues. On inputs that give this tree's stamps the metric manager at `STEPS` = 2 (0.765 ns setup slow, 0.160 ns hold fast, 43,356 nets routed), the register file at `STEPS` = 2 (2.844, 0.091), the reliability update at `STEPS` = 2 (0.266, 0.157), the iteration controller at `STEPS` = 2 (0.642, 0.034), the frame synchronizer (3.686, 0.095), the ingress (6.408, 0.206) and the AXI manager (5.829, 0.097) pass. At `STEPS` = 2 on commit 928ee7d, whose RTL of these units is the same, the hard decision traceback (0.670, 0.074), the output calculation (4.028, 0.163), the LLR store with its 16 dual-port macros (1.950, 0.048) and the QPP generator (2.700, 0.084) pass. The max-log-MAP recursion at `STEPS` = 2 met setup with 0.50 ns after global routing and its detailed routing was stopped. The decision memory, encoder, LLR stage, output packer and job engine passed on the earlier commits given in Implementation, section Layout results, and were not laid out again after their RTL changed. The alpha buffer's 16-entry form and the units of the decoder halves were not laid out | `make pnr` (every line of `syn/pnr_large.list`), or `make pnr DESIGN=<top> DESIGN_PARAMS="..."` for one line, then `python3 scripts/pnr_table.py --list syn/pnr_large.list` |
 | Gate-level netlist of the small build, a descriptor test and a model-checked decode | both pass | `top_desc_err` (4,518 cycles) and `top_decode_single` (18,065 cycles) pass, without bound checkers or extrinsic monitor, see known issues | `make synth BUILD=small`, then `make gate-sim` |
 | Gate-level netlist of the small build from X, output ports known after reset | every port | every port of `rsc_top` known | `make synth BUILD=small`, then `make gate-reset` |
 
